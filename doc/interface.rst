@@ -1,0 +1,691 @@
+=====================================
+Largs-DMC interface specification
+=====================================
+
+Largs-DMC (``lx_dmc``) is a single-channel LPDDR4X controller for one x16
+channel with eight banks and one rank. The controller clock ``clk`` runs at a
+quarter of the DRAM clock CK, so one controller cycle carries four CK, eight
+data beats and 128 bits. Three AXI4 slave ports feed a 32-entry reordering
+scheduler, and eight bank machines place decoded commands in four phase slots a
+cycle on a command-level PHY interface. Four operating points are stored, and
+a frequency change sequencer moves the channel between them with a handshake to
+the PMIC and the clock controller. Two instances on one chip are joined by a
+peer port.
+
+This document states what is seen at the ports and registers. Any behaviour not
+stated here is free, and a testbench must accept every outcome it allows.
+
+1. Clocking and reset
+=====================
+
+1.1 Clock
+---------
+
+The block has one clock domain, ``clk``. The clock controller changes the
+frequency of ``clk`` only while the channel is parked in self-refresh
+power-down during a frequency change (section 9). The operating points run
+``clk`` at the frequencies below.
+
+.. table:: Operating point clocks used by the tests
+
+   =====  ==========  ============  ========
+   Point  Data rate   ``clk``       tCK
+   =====  ==========  ============  ========
+   0      3200 MT/s   400 MHz       625 ps
+   1      1600 MT/s   200 MHz       1250 ps
+   2      800 MT/s    100 MHz       2500 ps
+   3      400 MT/s    50 MHz        5000 ps
+   =====  ==========  ============  ========
+
+The assignment of points to frequencies is the firmware's choice. The
+controller only compares the tCK fields of two tables to tell a speed-up from
+a slow-down.
+
+1.2 Reset
+---------
+
+``rst_n`` is synchronous and active low. While it is low and in the first cycle
+after it rises, every ready and valid output is low: ``sN_awready``,
+``sN_wready``, ``sN_arready``, ``sN_bvalid``, ``sN_rvalid``, ``pready`` is
+high only in the access phase of an APB transfer that started after reset.
+Every handshake output (``dvfs_ack_o``, ``pmic_req_o``, ``clkc_req_o``, the
+peer outputs) is low, ``phy_dram_reset_n`` is low and every PHY command slot
+carries NOP. A reset in mid-operation, including mid-change, returns every unit
+to this state, and every transaction in flight is lost. The PMIC and the clock
+controller are outside the block and are not reset by it. The system must
+restore the boot voltage and the boot clock before ``rst_n`` is released, and
+firmware must initialize with the point that matches them (section 8).
+
+After reset the AXI ports accept nothing until initialization has finished
+(``STATE.INIT_DONE``). An AXI address presented in the first cycle after
+``INIT_DONE`` rises is accepted normally. APB is served from the first cycle
+after reset.
+
+2. Ports
+========
+
+The top-level ports are listed below, grouped. Widths refer to the constants
+of ``lx_pkg``. ``sN`` stands for ``s0``, ``s1`` and ``s2``.
+
+.. table:: Top-level ports
+
+   ==========================  ====  =====  =========================================
+   Signal                      Dir   Width  Meaning
+   ==========================  ====  =====  =========================================
+   ``clk``                     in    1      Controller clock
+   ``rst_n``                   in    1      Synchronous reset, active low
+   ``sN_aw*``, ``sN_w*``,      \-    \-     AXI4 write channels. ID 4, address 32,
+   ``sN_b*``                                data 128, strobe 16 bits. AWLOCK is one
+                                            bit. No region or user signals
+   ``sN_ar*``, ``sN_r*``       \-    \-     AXI4 read channels, as above
+   ``urgent_i``                in    3      Urgency of each port, synchronous
+   ``paddr``                   in    12     APB4 address
+   ``psel``, ``penable``,      in    1      APB4 control
+   ``pwrite``
+   ``pwdata``, ``pstrb``,      in    32,4,3 APB4 write data, strobes, protection
+   ``pprot``
+   ``prdata``                  out   32     APB4 read data
+   ``pready``, ``pslverr``     out   1      APB4 response
+   ``irq_event_o``             out   1      Level, masked sticky event bits
+   ``irq_error_o``             out   1      Level, masked sticky error bits
+   ``dvfs_req_i``              in    1      Change request, asynchronous
+   ``dvfs_point_i``            in    2      Target point, stable while requested
+   ``dvfs_ack_o``              out   1      Change acknowledge
+   ``dvfs_status_o``           out   6      Result [1:0] and cause [5:2], valid
+                                            while ``dvfs_ack_o`` is high
+   ``pmic_req_o``              out   1      PMIC request, four-phase
+   ``pmic_vsel_o``             out   8      PMIC voltage code, stable with request
+   ``pmic_ack_i``,             in    1      PMIC answer, asynchronous
+   ``pmic_nack_i``
+   ``clkc_req_o``              out   1      Clock-controller request, four-phase
+   ``clkc_sel_o``              out   8      Clock select code, stable with request
+   ``clkc_ack_i``,             in    1      Clock-controller answer, asynchronous
+   ``clkc_nack_i``
+   ``role_i``                  in    2      0 standalone, 1 leader, 2 follower.
+                                            Static after reset
+   ``peer_*_o``, ``peer_*_i``  \-    \-     Peer port (section 9.5)
+   ``phy_cmd*``                out   \-     Command slots (section 4)
+   ``phy_wrdata*``             out   \-     Write data (section 4.4)
+   ``phy_rddata*``             in    \-     Read data (section 4.5)
+   ``phy_dram_reset_n``        out   1      DRAM reset pin, active low
+   ``phy_dly_*``               \-    \-     Delay-code register port (section 4.6)
+   ==========================  ====  =====  =========================================
+
+The PMIC, clock-controller and DVFS inputs pass two-flop synchronizers. The peer
+port is synchronous because both instances share ``clk`` and ``rst_n``.
+
+3. AXI ports
+============
+
+3.1 Address map
+---------------
+
+Each port serves the whole channel. The channel-local byte address is the AXI
+address. Bytes at or beyond the capacity, 2^(ROW_W + 14) bytes (1 GiB with the
+default ``ROW_W`` of 16), get DECERR. The ``ADDRMAP`` register selects the
+field order. The map must only be changed while no transaction is
+outstanding.
+
+.. table:: Address fields
+
+   ===============  =========================  =========================
+   Field            Row-bank-column (BRC = 0)  Bank-row-column (BRC = 1)
+   ===============  =========================  =========================
+   Byte in column   [0]                        [0]
+   Column (words)   [10:1]                     [10:1]
+   Bank             [13:11]                    [ROW_W+13:ROW_W+11]
+   Row              [ROW_W+13:14]              [ROW_W+10:11]
+   ===============  =========================  =========================
+
+With ``ADDRMAP.BANK_XOR`` set, the bank used is the field above XOR the three
+lowest row bits. A column is one 16-bit word. Byte address bit 0 selects the
+lane (0 is DQ[7:0]).
+
+3.2 Bursts and chunks
+---------------------
+
+INCR, WRAP and FIXED bursts of every AXI4 length and every size up to 16 bytes
+are supported. Narrow transfers use the byte lanes the AXI rules give. Each
+burst is cut into aligned 64-byte blocks. FIXED bursts are cut beat by beat.
+The DRAM access made for a block is called a chunk.
+
+* Read: if the burst's bytes in the block touch both 32-byte halves, the chunk
+  is a BL32 read of the block. Otherwise it is a BL16 read of the touched half.
+* Write: the chunk's strobes decide. A block with every strobe set is one BL32
+  write. Otherwise each half with every strobe set is a BL16 write, a half with
+  some strobes set is a BL16 masked write, and a half with none issues nothing.
+
+Exclusive accesses (AxLOCK = 1) are performed as normal accesses and answered
+OKAY, which tells the master that the exclusive access failed. AxCACHE, AxPROT
+and AxQOS are ignored. Priority comes from ``urgent_i`` and the ``QOS``
+register.
+
+3.3 Write channel
+-----------------
+
+Each port has a write buffer of 16 blocks. AW is accepted when the port has
+admission (initialized and no change in progress) and its skid buffer has
+room. WREADY is asserted only for data of an accepted AW, in AW order. B is
+returned in AW order once every beat of the burst has been received and every
+command it makes (possibly none) has entered the scheduler queue. BRESP is
+OKAY, or DECERR for a burst with any byte beyond the capacity, which makes no
+DRAM access. Data of an AW accepted before a change began is always accepted
+and written, even after AWREADY has dropped for the change.
+
+3.4 Read channel
+----------------
+
+Each port has a reorder buffer of 16 blocks. A read burst takes its blocks in
+arrival order. R returns each ID in AR order and never interleaves the beats of
+one burst with another. Bursts of different IDs may return in any order. RRESP
+is OKAY, DECERR for a burst with any byte beyond the capacity (data zero, no
+DRAM access), or SLVERR for the beats of a chunk whose data was missing (data
+zero). RLAST marks the last beat of each burst. A burst may start returning
+before all its chunks have been issued, so RVALID may drop inside a burst.
+
+3.5 Ordering
+------------
+
+The outcome where accesses meet on one address is given below.
+
+.. table:: Ordering outcomes
+
+   ==================================================  ==========================================
+   Case                                                Outcome
+   ==================================================  ==========================================
+   Read after write, same bytes, any ports             The read returns the newest write whose
+                                                       last command entered the queue before the
+                                                       read's chunk entered it
+   Write after write, same bytes, any ports            The DRAM ends holding the one queued last
+   Write and read whose queue entry order is open      Either outcome is allowed
+   (accepted in the same cycles on two ports)
+   Two bursts of one port and one ID                   Returned in AR order (reads) and B in AW
+                                                       order
+   Reads of different IDs or different ports           Any return order
+   Zero-strobe write                                   B returned, no DRAM access, no effect
+   ==================================================  ==========================================
+
+A chunk enters the queue after it is accepted at the port, so a testbench may
+take the queue order of two overlapping accesses from different ports only
+where their time windows do not overlap: a write whose B has been seen is
+ordered before every read accepted after that B, and a read whose last beat
+has been seen is ordered before every write accepted after it. Where the
+windows overlap, the read may return either value and later reads must be
+consistent with one queue order.
+
+4. PHY command interface
+========================
+
+4.1 Slots and CK time
+---------------------
+
+Every cycle carries four phase slots, one per CK. A command in slot p of the
+cycle c in which it is presented starts at CK 4c + p. The PHY adds the same
+command delay to every slot, which the timing rules do not see. Each slot has
+the fields below. An empty slot carries NOP (0).
+
+.. table:: Command slot fields, per phase slot
+
+   ======================  =====  ===============================================
+   Signal                  Width  Meaning
+   ======================  =====  ===============================================
+   ``phy_cmd``             4      Command code (table below)
+   ``phy_cmd_bank``        3      Bank of ACT, RD, WR, PRE and REFpb
+   ``phy_cmd_addr``        16     Row of ACT, column of RD and WR (word address)
+   ``phy_cmd_bl32``        1      BL32 when set, BL16 when clear (RD, WR)
+   ``phy_cmd_masked``      1      Masked write (WR only)
+   ``phy_cmd_mr_addr``     8      Mode register address (MRW, MRR)
+   ``phy_cmd_mr_data``     8      Mode register value (MRW)
+   ======================  =====  ===============================================
+
+The command codes and the CA time each holds are listed below.
+
+.. table:: Commands
+
+   ====  =======  =======  ===============================================
+   Code  Name     CA CK    Meaning
+   ====  =======  =======  ===============================================
+   0     NOP      0        No command
+   1     ACT      4        Activate a row
+   2     RD       4        Read, BL16 or BL32
+   3     WR       4        Write or masked write, BL16 or BL32
+   4     PRE      2        Precharge one bank
+   5     PREA     2        Precharge all banks
+   6     REFPB    2        Per-bank refresh
+   7     REFAB    2        All-bank refresh
+   8     MRW      4        Mode register write
+   9     MRR      4        Mode register read
+   10    SRE      2        Self-refresh entry
+   11    SRX      2        Self-refresh exit
+   12    PDE      2        Power-down entry (CKE low)
+   13    PDX      2        Power-down exit (CKE high)
+   ====  =======  =======  ===============================================
+
+A command holds the CA bus from its start for its CA time and may run into the
+next cycle. CA times of two commands never overlap. A RD or WR column address
+is aligned to its burst (BL16: column bits [3:0] zero, BL32: [4:0] zero). A
+masked write is BL16.
+
+4.2 Timing rules
+----------------
+
+Every command meets the rules below against every earlier command, with times
+measured in CK between command starts. BL is 16 or 32. All values come from the
+active timing set of section 7 and are in CK unless stated.
+
+.. table:: Command timing rules
+
+   ================================  ======================================  ================
+   From                              To                                      Minimum gap
+   ================================  ======================================  ================
+   ACT bank b                        RD or WR bank b                         tRCD
+   ACT bank b                        PRE bank b, PREA                        tRAS
+   ACT                               ACT other bank, REFPB other bank        tRRD
+   Any four ACT                      the fifth ACT after the first           tFAW
+   PRE bank b                        ACT or REFPB bank b                     tRPpb
+   PREA                              ACT, REFAB, REFPB, SRE, MRW, MRR        tRPab
+   PRE or PREA                       PRE or PREA                             tPPD
+   RD (BL)                           RD or WR                                tCCD x BL/16
+   WR (BL)                           WR                                      tCCD x BL/16
+   WR masked                         WR masked                               tCCDMW
+   RD (BL)                           WR                                      RL + BL/2 + tRTW - WL
+   WR (BL)                           RD                                      WL + BL/2 + tWTR
+   RD (BL) bank b                    PRE bank b, PREA                        BL/2 + tRTP - 8
+   WR (BL) bank b                    PRE bank b, PREA                        WL + BL/2 + tWR
+   REFPB bank b                      any command to bank b                   tRFCpb
+   REFPB                             ACT other bank                          tRRD
+   REFPB                             REFPB                                   tPBR2PBR
+   REFAB                             any command                             tRFCab
+   MRW                               any command                             tMRW
+   MRR                               any command                             tMRR
+   SRE                               SRX                                     tSR
+   SRX                               any command but PDE                     tXSR
+   PDE                               PDX                                     tCKE
+   PDX                               any command                             tXP
+   ================================  ======================================  ================
+
+The states below also bind.
+
+* ACT needs its bank closed. RD, WR and PRE need the bank open (PRE of a closed
+  bank is not issued). REFPB needs its bank closed. REFAB, MRW, MRR and SRE
+  need every bank closed.
+* In power-down only PDX is issued. In self-refresh only PDE and SRX are
+  issued, and in self-refresh power-down only PDX.
+* No command is issued while ``phy_dram_reset_n`` is low, except that the
+  first command after initialization's reset release is PDX.
+* The data bus is never driven by a read and a write at once, which the
+  turnaround rules above ensure.
+* Between a SRX and the next SRE there is at least one REFAB, or one REFPB to
+  each of the eight banks.
+
+4.3 Refresh debt
+----------------
+
+Refresh is counted in per-bank units. One REFPB pays one unit and one REFAB
+pays eight. While initialized and not in self-refresh, one unit is added every
+tREFI / 8 cycles, scaled by the rate multiplier of ``REFCTL.RATE``, so the
+interval is tREFI >> (3 + log2 of the multiplier) cycles, with tREFI in cycles
+from the active table. The debt never exceeds ``REFCTL.POSTPONE`` units and
+never falls below minus ``REFCTL.PULLIN`` units. The interval timer restarts at
+self-refresh exit and at the load step of a change, and the partial interval is
+dropped at self-refresh entry. The debt is carried unchanged across
+self-refresh and across a change. The debt counting starts at zero when
+initialization finishes.
+
+4.4 Write data
+--------------
+
+Each phase of ``phy_wrdata`` carries one CK of data, two 16-bit beats, the
+first in bits [15:0]. ``phy_wrdata_mask`` has one bit per byte and beat (bit 0
+beat 0 lane 0, bit 1 beat 0 lane 1, bit 2 beat 1 lane 0, bit 3 beat 1 lane 1),
+and a set bit means the byte is not written. A WR in slot p of cycle c takes
+its data from cycle c + 2 + (p + WL) div 4, phase (p + WL) mod 4, for BL/2
+consecutive phases with ``phy_wrdata_en`` set. ``phy_wrdata_en`` is never set
+on any other phase. Mask bits are zero for a WR whose masked flag is clear.
+Word k of a burst (k from 0) is in phase k div 2, beat k mod 2, and is written
+to column address + k. An AXI data beat of 16 bytes is the four phases
+{3, 2, 1, 0} of one cycle, phase 0 lowest.
+
+4.5 Read data
+-------------
+
+A RD in slot p of cycle c returns its data on ``phy_rddata`` from cycle
+c + PHY_RL + (p + RL) div 4, phase (p + RL) mod 4, for BL/2 consecutive phases
+with ``phy_rddata_valid`` set, in the same layout as write data. PHY_RL is the
+active table's PHY read latency in cycles. MRR data returns the same way as a
+BL16 read, and the mode register value is bits [7:0] of its first phase.
+
+Data returns in command order. The controller packs valid phases in order and
+does not depend on their exact cycle. A burst that has not completed by
+``RD_WINDOW`` (8) cycles after its nominal last phase is missing. Its chunk is
+answered SLVERR with zero data, ``IRQ_STATUS.RD_MISSING`` is set, and the
+controller then expects the next burst. A valid phase with no read outstanding
+is dropped and sets ``IRQ_STATUS.RD_UNEXPECTED``.
+
+4.6 Delay-code port
+-------------------
+
+Eight delay codes of eight bits sit in the PHY, indexed lane x 4 + kind (kind
+0 CA, 1 write DQ, 2 read DQ, 3 read gate). ``phy_dly_req`` is held with
+``phy_dly_we``, ``phy_dly_idx`` and ``phy_dly_wdata`` stable until the PHY
+raises ``phy_dly_ack`` for one cycle, with ``phy_dly_rdata`` valid in that cycle
+for a read. The codes of the active point are written at initialization and at
+the load step of every change. A PHY whose codes are not those of the point
+whose clock runs returns corrupted read data.
+
+5. Scheduling
+=============
+
+The scheduler holds up to 32 chunks. The choices below are the block's, and a
+testbench measures them only through the bounds stated.
+
+* Admission takes one chunk a cycle from the six requesters (a read and a
+  write requester per port), urgent ports first and round robin otherwise.
+* Two chunks whose 64-byte blocks match, one of them a write, issue their
+  column commands in queue order. Other chunks may be reordered freely.
+* Candidates rank by urgent port, wait over ``QUEUE.AGE_CAP`` cycles, row hit,
+  the port's ``QOS`` level and age.
+* Reads and writes are batched. The queue turns to writes when queued writes
+  reach ``QUEUE.WM_HIGH``, when a port's write buffer is full or when no read
+  can issue, and back to reads when writes fall to ``QUEUE.WM_LOW`` or no write
+  can issue. Entries of an urgent port, entries over the age cap and entries
+  that an entry of the other direction waits for issue in either mode.
+* Open-page policy closes a row after ``PAGE.IDLE_CLOSE`` idle cycles (0 never
+  closes on idle), or early when the bank's best candidate misses and no queued
+  entry hits the open row.
+* Every queued chunk issues within a bound set by the age cap, the queue depth
+  and the refresh and change activity.
+
+6. Refresh and power states
+===========================
+
+In per-bank mode (``REFCTL.ALL_BANK`` clear) the controller issues REFPB,
+choosing banks with no queued work first, and covers every bank once per round
+of eight. In all-bank mode it issues REFAB. It postpones refresh while traffic
+needs the banks, up to the postpone limit, and pulls refresh in while the
+channel is idle, down to the pull-in limit. At the postpone limit refresh wins
+over every other command.
+
+After ``PDCTL.PD_IDLE`` cycles (0 disables) with an empty queue, no read or
+write in flight and no firmware command or change in progress, the channel
+enters power-down (PDE). With ``SRCTL.SR_EN`` set, after ``SRCTL.SR_IDLE``
+cycles of the same idleness it enters self-refresh (SRE, after a refresh if the
+rule of section 4.2 requires one). Power-down is left (PDX) on any AXI
+address request, a due refresh, a firmware MR command or a change request.
+Self-refresh is left (SRX) on the same events except the refresh.
+
+7. Operating point tables
+=========================
+
+Four shadow tables are written over APB. The active set used by the datapath
+and the PHY's delay codes are loaded from a shadow table at initialization and
+at the load step of a change. A shadow edit takes effect at the next load, so a
+change to the current point applies it. A table holds the fields below, each
+in its own 32-bit register, value in the low bits.
+
+.. table:: Table fields (offset from the table base)
+
+   ======  ===========  =====  =================================================
+   Offset  Name         Bits   Meaning
+   ======  ===========  =====  =================================================
+   0x00    T_RCD        12     tRCD, CK
+   0x04    T_RP_PB      12     tRPpb, CK
+   0x08    T_RP_AB      12     tRPab, CK
+   0x0C    T_RAS        12     tRAS, CK
+   0x10    T_RRD        12     tRRD, CK
+   0x14    T_FAW        12     tFAW, CK
+   0x18    T_PPD        12     tPPD, CK
+   0x1C    T_CCD        12     tCCD of BL16, CK
+   0x20    T_CCDMW      12     Masked write to masked write, CK
+   0x24    T_WTR        12     tWTR, CK
+   0x28    T_RTW        12     Read to write extra gap, CK
+   0x2C    T_RTP        12     tRTP, CK (at least 8)
+   0x30    T_WR         12     tWR, CK
+   0x34    T_RFC_PB     12     tRFCpb, CK
+   0x38    T_RFC_AB     12     tRFCab, CK
+   0x3C    T_PBR2PBR    12     REFPB to REFPB, CK
+   0x40    T_MRW        12     MRW to any command, CK
+   0x44    T_MRR        12     MRR to any command, CK
+   0x48    T_XP         12     Power-down exit, CK
+   0x4C    T_CKE        12     Minimum power-down time, CK
+   0x50    T_SR         12     Minimum self-refresh time, CK
+   0x54    T_XSR        12     Self-refresh exit, CK
+   0x58    T_FC         12     Set-point switch to next command, CK
+   0x5C    RL           12     Read latency, CK
+   0x60    WL           12     Write latency, CK
+   0x64    PHY_RL       4      PHY read latency, cycles
+   0x68    T_REFI       16     Refresh interval, cycles
+   0x6C    TCK_PS       16     tCK, ps
+   0x70    PMIC_CODE    8      PMIC voltage code
+   0x74    CLK_SEL      8      Clock-controller select code
+   0x78    MR_COUNT     5, 3   Pre-stage count [4:0] (0 to 16), switch count
+                               [10:8] (0 to 4)
+   0x80    PRE_MR0..15  16     Pre-stage pairs, address [7:0], value [15:8]
+   0xC0    SW_MR0..3    16     Switch pairs, address [7:0], value [15:8]
+   0xE0    DLY0..7      8      Delay codes, index lane x 4 + kind
+   ======  ===========  =====  =================================================
+
+8. Registers
+============
+
+8.1 Access
+----------
+
+APB4 transfers complete with one wait state or more. A read or write of an
+address not listed, or a write of a table that is the target of a change in
+progress, completes with PSLVERR and has no effect. PSTRB is honoured per
+byte. Reserved bits read as zero. Table n is at 0x400 + 0x100 x n.
+
+8.2 Global registers
+--------------------
+
+The global registers are listed below.
+
+.. table:: Global registers
+
+   ======  =================  ====  ====================================================
+   Offset  Name               Type  Fields
+   ======  =================  ====  ====================================================
+   0x000   ID                 RO    0x4C58_0100
+   0x004   INIT               RW    [1:0] BOOT_POINT, [8] START (write 1, reads 0)
+   0x008   STATE              RO    [0] INIT_DONE, [1] CHANGE_BUSY, [3:2] POINT,
+                                    [4] FSP_OP, [5] FSP_WR, [7:6] POWER (0 active,
+                                    1 power-down, 2 self-refresh, 3 both),
+                                    [8] FATAL, [9] MR_BUSY, [10] INIT_BUSY,
+                                    [12:11] ROLE
+   0x00C   ADDRMAP            RW    [0] BRC, [1] BANK_XOR
+   0x010   QUEUE              RW    [5:0] WM_HIGH (reset 24), [13:8] WM_LOW
+                                    (reset 8), [25:16] AGE_CAP cycles (reset 256)
+   0x014   QOS                RW    [1:0], [3:2], [5:4] level of port 0, 1, 2
+   0x018   PAGE               RW    [15:0] IDLE_CLOSE cycles (reset 64)
+   0x01C   REFCTL             RW    [0] ALL_BANK, [3:1] RATE (0 x0.25, 1 x0.5,
+                                    2 x1 (reset), 3 x2, 4 x4, other x4),
+                                    [14:8] POSTPONE units (reset 64),
+                                    [22:16] PULLIN units (reset 64)
+   0x020   PDCTL              RW    [15:0] PD_IDLE cycles (reset 0, disabled)
+   0x024   SRCTL              RW    [23:0] SR_IDLE cycles, [31] SR_EN
+   0x028   INIT_T1            RW    [15:0] reset low time, cycles
+   0x02C   INIT_T3            RW    [15:0] reset release to PDX, cycles
+   0x030   INIT_T5            RW    [15:0] PDX to first MRW, cycles
+   0x034   SPDESC             RW    [7:0] MR address, [10:8] write-select bit,
+                                    [14:12] operating-select bit (reset 13, 6, 7)
+   0x038   MRCMD              RW    [7:0] address, [15:8] value, [16] READ,
+                                    [31] GO (write 1). Reads [31] as busy
+   0x03C   MRRDATA            RO    [7:0] value of the last MRR
+   0x040   DLYCMD             RW    [2:0] index, [15:8] value, [16] WRITE,
+                                    [31] GO (write 1). Reads [31] as busy
+   0x044   DLYDATA            RO    [7:0] code read by the last DLYCMD read
+   0x048   TO_DRAIN           RW    [19:0] drain timeout, cycles
+   0x04C   TO_HS              RW    [19:0] PMIC and clock handshake timeout,
+                                    cycles
+   0x050   TO_PEER            RW    [19:0] peer timeout, cycles
+   0x054   DVFS               RO    [1:0] last target, [3:2] last result,
+                                    [7:4] last cause
+   0x058   IRQ_STATUS         W1C   Sticky status bits (table below)
+   0x05C   IRQ_EVENT_MASK     RW    Enable of event bits [7:0]
+   0x060   IRQ_ERROR_MASK     RW    Enable of error bits [31:8]
+   0x064   CNT_CHANGE         RO    Completed changes
+   0x068   CNT_ABORT          RO    Aborted changes
+   0x06C   CNT_REFRESH        RO    Refresh commands issued
+   0x070   CNT_RDERR          RO    Missing and unexpected read bursts
+   ======  =================  ====  ====================================================
+
+The sticky status bits are listed below. ``irq_event_o`` is the OR of the
+event bits [7:0] with their masks, and ``irq_error_o`` that of the error bits
+[31:8].
+
+.. table:: IRQ_STATUS bits
+
+   ===  ===============  =========================================================
+   Bit  Name             Set when
+   ===  ===============  =========================================================
+   0    INIT_DONE        Initialization finished
+   1    MR_DONE          A firmware MR command finished
+   2    CHG_DONE         A change finished
+   3    CHG_ABORT        A change was aborted
+   8    DECERR           An AXI burst got DECERR
+   9    RD_MISSING       Read data was missing
+   10   RD_UNEXPECTED    Read data arrived with no read outstanding
+   11   APB_ERR          An APB transfer got PSLVERR
+   12   DVFS_REJECT      A change request was rejected
+   13   PMIC_NACK        Abort cause
+   14   PMIC_TIMEOUT     Abort cause
+   15   CLK_NACK         Abort cause
+   16   CLK_TIMEOUT      Abort cause
+   17   DRAIN_TIMEOUT    Abort cause
+   18   PEER_TIMEOUT     Abort cause
+   19   FATAL            A failure while undoing an abort
+   20   DONE_LATE        The follower's done arrived after the peer timeout
+   ===  ===============  =========================================================
+
+8.3 Firmware commands
+---------------------
+
+A write of MRCMD with GO set issues one MRW or MRR. It waits for a change in
+progress to finish and wakes the channel from power-down or self-refresh. The
+controller precharges every bank before it. When the command has been issued
+(MRW) or its data has returned (MRR, into MRRDATA), MR_BUSY clears and MR_DONE
+is set. A GO while busy is ignored. A write of DLYCMD with GO set reads or
+writes one PHY delay code. Its result is in DLYDATA when busy clears.
+
+8.4 Set-point descriptor
+------------------------
+
+Mode-register values are opaque to the controller except for the register
+named by SPDESC, whose write-select and operating-select bits the controller
+owns. It keeps the last value written to that register. Every MRW to that
+address, from a list or from firmware, has the two select bits replaced: with
+the active set for firmware writes and for the final write of a switch, and
+with the inactive set for pre-stage writes.
+
+9. Initialization and frequency change
+=====================================
+
+9.1 Initialization
+------------------
+
+Firmware writes the tables and the global registers, then INIT with START set
+and the boot point. The controller holds ``phy_dram_reset_n`` low for INIT_T1
+cycles, releases it, waits INIT_T3 cycles, issues PDX, waits INIT_T5 cycles,
+loads the boot point's timing set and delay codes, and writes with set point 0:
+the descriptor register with both selects 0, the boot point's pre-stage list,
+its switch list, and the descriptor register again. It then sets INIT_DONE and
+opens the AXI ports and refresh. START while initialized or initializing is
+ignored. Initialization does not talk to the PMIC or the clock controller.
+
+9.2 Change sequence
+-------------------
+
+A request names a target point. A standalone or leader instance takes it from
+``dvfs_req_i`` after any firmware MR command in progress has finished. Each
+instance then runs these steps.
+
+1. Stop admission. AWREADY and ARREADY drop. Accepted AWs still take their
+   data. A channel in power-down or self-refresh leaves it.
+2. Drain. The queue empties, every read returns and all write data has left for
+   the PHY. Refresh keeps running.
+3. Precharge all, then REFAB until the debt is at most POSTPONE - 8.
+4. Pre-stage: the descriptor register with the write select on the inactive
+   set, then the target's pre-stage list into the inactive set.
+5. SRE (after a refresh if section 4.2 requires one), then PDE. A follower
+   reports parked.
+6. The leader, once both are parked, raises the voltage and then changes the
+   clock for a speed-up, or changes the clock and then lowers the voltage for a
+   slow-down. A change to the current point skips both. It then sends go or
+   abort.
+7. After go: load the target's timing set and delay codes and restart the
+   refresh interval with the debt carried.
+8. PDX, SRX, the target's switch list and the descriptor register with both
+   selects on the new set, then wait tFC.
+9. Resume admission. The follower reports done, and the leader acknowledges the
+   request with result done.
+
+Go is the commit point. After go no handshake is undone. A follower done that
+arrives after the peer timeout sets DONE_LATE and still completes the change.
+
+9.3 Aborts
+----------
+
+A nack or timeout of the PMIC or the clock controller, a drain timeout, or a
+peer timeout while waiting for the follower to park aborts the change. The
+completed handshakes are undone in reverse order. A handshake whose acknowledge
+arrives after its timeout, within a second timeout after the request was
+withdrawn, counts as completed and is undone too. The DRAM leaves self-refresh
+at the old point, the descriptor register is written with both selects on the
+active set, no switch list is written, and the request is acknowledged with
+result aborted and the cause. A nack or a timeout while undoing is fatal: both
+instances stay in self-refresh with admission stopped and FATAL set until
+reset.
+
+A request while uninitialized, to a follower, or while fatal is acknowledged
+at once with result rejected.
+
+9.4 Handshakes
+--------------
+
+The DVFS, PMIC and clock-controller handshakes are four-phase. The requester
+raises req with its data stable. The answer is ack or nack, held until req
+falls, then released. A nack, or a request withdrawn before any answer, leaves
+the device unchanged. ``dvfs_status_o`` holds result [1:0] (1 done, 2 aborted,
+3 rejected) and cause [5:2] while ``dvfs_ack_o`` is high.
+
+.. table:: Abort causes
+
+   =====  ==============
+   Cause  Meaning
+   =====  ==============
+   0      None
+   1      PMIC nack
+   2      PMIC timeout
+   3      Clock nack
+   4      Clock timeout
+   5      Drain timeout
+   6      Peer timeout
+   7      Uninitialized
+   8      Follower
+   9      Leader abort
+   10     Fatal
+   =====  ==============
+
+9.5 Peer port
+-------------
+
+The peer port joins a leader's outputs to a follower's inputs and the reverse.
+The leader drives req, point, tag and cmd. The follower drives park and done
+and echoes the tag on its ``peer_tag_o``. Each change toggles the tag, and a
+park or done is matched only with the current tag.
+
+.. table:: Peer signals
+
+   ================  ========  =================================================
+   Signal            Driver    Meaning
+   ================  ========  =================================================
+   ``peer_req``      Leader    A change is in progress (level)
+   ``peer_point``    Leader    Target point
+   ``peer_tag``      Both      Change tag (leader) or its echo (follower)
+   ``peer_cmd``      Leader    0 none, 1 go, 2 abort, 3 fatal (level)
+   ``peer_park``     Follower  Parked in self-refresh power-down (level)
+   ``peer_done``     Follower  Resumed (level, until req falls)
+   ================  ========  =================================================
+
+A parked follower has no timeout of its own and waits for go, abort or fatal.
