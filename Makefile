@@ -1,0 +1,60 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests, proofs and synthesis
+# =============================================================================
+
+SHELL        := /bin/bash
+BUILD        := build
+JOBS         ?= 4
+SEED         ?= 1
+export TMPDIR := /tmp
+
+RTL_F        := rtl/lx_dmc.f
+CHK_F        := rtl/chk/lx_dmc_chk.f
+SIM_F        := rtl/sim/lx_sim.f
+VERILATOR    := verilator
+VFLAGS       := --binary --assert --timing -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+                -O2 --x-assign unique --x-initial unique
+UNITS        := $(notdir $(wildcard dv/unit/*))
+
+.PHONY: all lint elab test unit top formal model mutants coverage synth pnr clean format
+
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint and elaboration
+# -----------------------------------------------------------------------------
+lint:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module lx_dmc rtl/lint_waivers.vlt
+	slang --top lx_dmc -f $(RTL_F) -Weverything -Wno-unused -Wno-padding --error-limit 20
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+
+# -----------------------------------------------------------------------------
+# Simulation
+# -----------------------------------------------------------------------------
+test: unit top
+
+unit: $(addprefix unit-,$(UNITS))
+
+unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	$(VERILATOR) $(VFLAGS) -f $(SIM_F) -f dv/unit/$*/tb.f --top-module tb_$* \
+	  -Mdir $(BUILD)/unit/$* -o Vtb > $(BUILD)/unit/$*/build.log 2>&1 || \
+	  { tail -30 $(BUILD)/unit/$*/build.log; exit 1; }
+	$(BUILD)/unit/$*/Vtb +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  | tee $(BUILD)/unit/$*/run.log | tail -5
+	@grep -q "^TEST PASSED" $(BUILD)/unit/$*/run.log
+
+-include dv/dv.mk
+-include formal/formal.mk
+-include model/model.mk
+-include syn/syn.mk
+
+format:
+	verible-verilog-format --flagfile=.verible-format.flags --inplace \
+	  $(shell find rtl dv formal -name '*.sv')
+
+clean:
+	rm -rf $(BUILD)

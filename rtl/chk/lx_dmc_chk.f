@@ -1,0 +1,7 @@
+rtl/chk/lx_axi_port_chk.sv
+rtl/chk/lx_sched_chk.sv
+rtl/chk/lx_bank_chk.sv
+rtl/chk/lx_phyif_chk.sv
+rtl/chk/lx_refresh_chk.sv
+rtl/chk/lx_optab_chk.sv
+rtl/chk/lx_fsc_chk.sv

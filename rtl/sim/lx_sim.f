@@ -1,0 +1,1 @@
+rtl/sim/fakeregfile_64x64.sv
