@@ -16,9 +16,12 @@ VFLAGS       := --binary --assert --timing -j $(JOBS) -Wno-fatal -Wno-lint -Wno-
                 -O2 --x-assign unique --x-initial unique
 UNITS        := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test unit top formal model mutants coverage synth pnr clean format
+.PHONY: all ci lint elab test unit top formal model mutants coverage synth pnr clean format
 
 all: lint elab test
+
+# The test command of the README, run by CI
+ci: lint elab test formal
 
 # -----------------------------------------------------------------------------
 # Lint and elaboration

@@ -1,0 +1,2 @@
+`verilator_config
+// Lint waivers, one line each with its reason
