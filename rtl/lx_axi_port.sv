@@ -63,4 +63,198 @@ module lx_axi_port
     output logic decerr_o
 );
 
+  localparam int CAP_W = ROW_W + 14;
+  localparam int BLK_W = CAP_W - 6;
+
+  // ---------------------------------------------------------------------------
+  // Admission
+  // ---------------------------------------------------------------------------
+  // Nothing is accepted in reset or in the first cycle after it
+  logic live_q;
+  logic adm_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) live_q <= 1'b0;
+    else live_q <= 1'b1;
+  end
+
+  assign adm_open = rst_n & live_q & seq.traffic_en & ~seq.adm_stop;
+
+  // ---------------------------------------------------------------------------
+  // Write path
+  // ---------------------------------------------------------------------------
+  logic                rec_push;
+  logic [  SLOT_W-1:0] rec_slot;
+  logic [   BLK_W-1:0] rec_block;
+  logic                rec_all_lo;
+  logic                rec_any_lo;
+  logic                rec_all_hi;
+  logic                rec_any_hi;
+  logic                rec_last;
+  logic                rec_decerr;
+  logic [AXI_ID_W-1:0] rec_id;
+  logic                rec_room;
+  logic                cnt_set;
+  logic [  SLOT_W-1:0] cnt_slot;
+  logic [         1:0] cnt_value;
+  logic                wr_busy;
+  logic                wr_decerr;
+  logic                wchunk_busy;
+
+  lx_axi_port_wr #(
+      .ROW_W(ROW_W)
+  ) u_wr (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .adm_open  (adm_open),
+      .awid      (awid),
+      .awaddr    (awaddr),
+      .awlen     (awlen),
+      .awsize    (awsize),
+      .awburst   (awburst),
+      .awvalid   (awvalid),
+      .awready   (awready),
+      .wdata     (wdata),
+      .wstrb     (wstrb),
+      .wvalid    (wvalid),
+      .wready    (wready),
+      .rec_push  (rec_push),
+      .rec_slot  (rec_slot),
+      .rec_block (rec_block),
+      .rec_all_lo(rec_all_lo),
+      .rec_any_lo(rec_any_lo),
+      .rec_all_hi(rec_all_hi),
+      .rec_any_hi(rec_any_hi),
+      .rec_last  (rec_last),
+      .rec_decerr(rec_decerr),
+      .rec_id    (rec_id),
+      .rec_room  (rec_room),
+      .cnt_set   (cnt_set),
+      .cnt_slot  (cnt_slot),
+      .cnt_value (cnt_value),
+      .wbuf      (wbuf),
+      .wbuf_full (chunk.wbuf_full),
+      .busy      (wr_busy),
+      .decerr    (wr_decerr)
+  );
+
+  lx_axi_port_wchunk #(
+      .PORT (PORT),
+      .ROW_W(ROW_W)
+  ) u_wchunk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .map_brc   (cfg.gcfg.map_brc),
+      .map_xor   (cfg.gcfg.map_xor),
+      .rec_push  (rec_push),
+      .rec_slot  (rec_slot),
+      .rec_block (rec_block),
+      .rec_all_lo(rec_all_lo),
+      .rec_any_lo(rec_any_lo),
+      .rec_all_hi(rec_all_hi),
+      .rec_any_hi(rec_any_hi),
+      .rec_last  (rec_last),
+      .rec_decerr(rec_decerr),
+      .rec_id    (rec_id),
+      .rec_room  (rec_room),
+      .cnt_set   (cnt_set),
+      .cnt_slot  (cnt_slot),
+      .cnt_value (cnt_value),
+      .wr_valid  (chunk.wr_valid),
+      .wr_chunk  (chunk.wr_chunk),
+      .wr_ready  (chunk.wr_ready),
+      .bid       (bid),
+      .bresp     (bresp),
+      .bvalid    (bvalid),
+      .bready    (bready),
+      .busy      (wchunk_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Read path
+  // ---------------------------------------------------------------------------
+  logic                rob_alloc_ready;
+  logic [  SLOT_W-1:0] rob_alloc_slot;
+  logic                rob_alloc;
+  logic [AXI_ID_W-1:0] rob_alloc_id;
+  logic [         5:0] rob_alloc_start;
+  logic [         5:0] rob_alloc_end;
+  logic [         3:0] rob_alloc_size_mask;
+  logic [         5:0] rob_alloc_wrap_mask;
+  logic                rob_alloc_last;
+  logic                rob_alloc_decerr;
+  logic                rsplit_busy;
+  logic                rd_decerr;
+  logic                rob_busy;
+
+  lx_axi_port_rsplit #(
+      .PORT (PORT),
+      .ROW_W(ROW_W)
+  ) u_rsplit (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .adm_open       (adm_open),
+      .map_brc        (cfg.gcfg.map_brc),
+      .map_xor        (cfg.gcfg.map_xor),
+      .arid           (arid),
+      .araddr         (araddr),
+      .arlen          (arlen),
+      .arsize         (arsize),
+      .arburst        (arburst),
+      .arvalid        (arvalid),
+      .arready        (arready),
+      .alloc_ready    (rob_alloc_ready),
+      .alloc_slot     (rob_alloc_slot),
+      .alloc          (rob_alloc),
+      .alloc_id       (rob_alloc_id),
+      .alloc_start    (rob_alloc_start),
+      .alloc_end      (rob_alloc_end),
+      .alloc_size_mask(rob_alloc_size_mask),
+      .alloc_wrap_mask(rob_alloc_wrap_mask),
+      .alloc_last     (rob_alloc_last),
+      .alloc_decerr   (rob_alloc_decerr),
+      .rd_valid       (chunk.rd_valid),
+      .rd_chunk       (chunk.rd_chunk),
+      .rd_ready       (chunk.rd_ready),
+      .busy           (rsplit_busy),
+      .decerr         (rd_decerr)
+  );
+
+  lx_axi_port_rob #(
+      .PORT(PORT)
+  ) u_rob (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .alloc_ready    (rob_alloc_ready),
+      .alloc_slot     (rob_alloc_slot),
+      .alloc          (rob_alloc),
+      .alloc_id       (rob_alloc_id),
+      .alloc_start    (rob_alloc_start),
+      .alloc_end      (rob_alloc_end),
+      .alloc_size_mask(rob_alloc_size_mask),
+      .alloc_wrap_mask(rob_alloc_wrap_mask),
+      .alloc_last     (rob_alloc_last),
+      .alloc_decerr   (rob_alloc_decerr),
+      .rret           (rret),
+      .rid            (rid),
+      .rdata          (rdata),
+      .rresp          (rresp),
+      .rlast          (rlast),
+      .rvalid         (rvalid),
+      .rready         (rready),
+      .busy           (rob_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+  // AxLOCK, AxCACHE, AxPROT and AxQOS are ignored, and WLAST is implied by AWLEN
+  logic unused_inputs;
+
+  assign unused_inputs = ^{awlock, awcache, awprot, awqos, wlast, arlock, arcache, arprot, arqos};
+
+  assign busy_o        = wr_busy | wchunk_busy | rsplit_busy | rob_busy;
+  assign req_o         = awvalid | arvalid | busy_o;
+  assign decerr_o      = wr_decerr | rd_decerr;
+
 endmodule
