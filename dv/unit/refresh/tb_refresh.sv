@@ -1,0 +1,738 @@
+// =============================================================================
+// tb_refresh.sv : unit testbench of the refresh and idle power unit
+// =============================================================================
+
+module tb_refresh;
+  import lx_pkg::*;
+
+  localparam int SEED = 7;
+  localparam int NUM_CONFIGS = 42;
+  localparam int CONFIG_CYCLES = 60000;
+  localparam int EAGER_DELAY = 16;
+  localparam int LAZY_DELAY = 400;
+  localparam int WAKE_LIMIT = 4;
+  localparam int CATCHUP_LIMIT = 20000;
+  localparam int PULLIN_SETTLE_MAX = 10000;
+
+  logic clk;
+  logic rst_n;
+  logic refresh_issued;
+  int   errors;
+
+  lx_cfg_if cfg ();
+  lx_seq_if seq ();
+  lx_ref_if refr ();
+
+  lx_refresh dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .seq             (seq),
+      .refr            (refr),
+      .refresh_issued_o(refresh_issued)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  task automatic fail(input string message);
+    errors++;
+    $display("ERROR %0t: %s", $time, message);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Configuration
+  // ---------------------------------------------------------------------------
+  int unsigned rate;
+  bit          all_bank;
+  int          postpone;
+  int          pullin;
+  int unsigned t_refi;
+  int unsigned pd_idle;
+  bit          sr_enable;
+  int unsigned sr_idle;
+  bit          lazy;
+  int unsigned tck_ps;
+  int unsigned urgent_budget;
+  int unsigned pbr_cycles;
+  int unsigned rfc_cycles;
+  int unsigned interval;
+
+  function automatic int unsigned ck(input int unsigned ps);
+    return (ps + tck_ps - 1) / tck_ps;
+  endfunction
+
+  // Refresh interval from the multiplier in quarters, with a plain divide
+  function automatic int unsigned model_interval(input int unsigned refi, input int unsigned code);
+    int unsigned quarters;
+    case (code)
+      0:       quarters = 1;
+      1:       quarters = 2;
+      2:       quarters = 4;
+      3:       quarters = 8;
+      default: quarters = 16;
+    endcase
+    return (refi * 4) / (8 * quarters);
+  endfunction
+
+  task automatic pick_config(input int index);
+    int unsigned point;
+    int unsigned target;
+    int unsigned wl;
+    int unsigned sum_ck;
+    int unsigned rfc;
+
+    rate                 = index % 7;
+    all_bank             = (index / 7) % 2 == 1;
+    point                = $urandom_range(3);
+    tck_ps               = 625 << point;
+    wl                   = (point == 0) ? 14 : (point == 1) ? 8 : 4;
+
+    cfg.timing           = '0;
+    cfg.timing.t_rfc_ab  = TIM_W'(ck(280000));
+    cfg.timing.t_rfc_pb  = TIM_W'(ck(140000));
+    cfg.timing.t_pbr2pbr = TIM_W'(ck(90000));
+    cfg.timing.t_ras     = TIM_W'(ck(42000));
+    cfg.timing.t_rp_ab   = TIM_W'(ck(21000));
+    cfg.timing.t_wr      = TIM_W'(ck(18000));
+    cfg.timing.t_cke     = TIM_W'(ck(7500) < 4 ? 4 : ck(7500));
+    cfg.timing.t_xp      = TIM_W'(ck(7500) < 4 ? 4 : ck(7500));
+    cfg.timing.t_xsr     = TIM_W'(ck(287500));
+    cfg.timing.t_fc      = TIM_W'(ck(250000));
+    cfg.timing.t_mrw     = TIM_W'(ck(10000) < 10 ? 10 : ck(10000));
+    cfg.timing.t_mrr     = 12'd8;
+    cfg.timing.wl        = TIM_W'(wl);
+
+    // The interval is that of a 3.9 us tREFI at x4 or up to twice as long,
+    // whatever the code, so that the debt moves quickly in a short run
+    target               = $urandom_range(2 * (48 >> point), 48 >> point);
+    t_refi               = (target << ((rate >= 4) ? 5 : rate + 1)) + $urandom_range(3);
+    cfg.timing.t_refi    = REFI_W'(t_refi);
+    interval             = model_interval(t_refi, rate);
+    if (interval == 0) interval = 1;
+
+    rfc = cfg.timing.t_rfc_ab;
+    if (cfg.timing.t_rfc_pb > rfc) rfc = cfg.timing.t_rfc_pb;
+    if (cfg.timing.t_pbr2pbr > rfc) rfc = cfg.timing.t_pbr2pbr;
+    sum_ck = rfc + cfg.timing.t_ras + cfg.timing.t_rp_ab + wl + cfg.timing.t_wr
+        + cfg.timing.t_cke + cfg.timing.t_xp + cfg.timing.t_xsr + cfg.timing.t_fc
+        + cfg.timing.t_mrw + cfg.timing.t_mrr;
+    urgent_budget = sum_ck / 4;
+    pbr_cycles = (cfg.timing.t_pbr2pbr + 3) / 4;
+    rfc_cycles = (cfg.timing.t_rfc_ab + 3) / 4;
+
+    postpone = $urandom_range(127, 40);
+    pullin = $urandom_range(127, 8);
+    if (index == 0) begin
+      postpone = 64;
+      pullin   = 64;
+    end
+    // Pull-in alone, power-down alone, or power-down and self-refresh
+    case (index / 14)
+      0: begin
+        pd_idle   = 0;
+        sr_enable = 1'b0;
+        lazy      = 1'b0;
+      end
+      1: begin
+        pd_idle   = $urandom_range(400, 1);
+        sr_enable = 1'b0;
+        lazy      = $urandom_range(1) == 0;
+        postpone  = $urandom_range(64, 32);
+        pullin    = $urandom_range(32, 8);
+      end
+      default: begin
+        pd_idle   = ($urandom_range(3) == 0) ? 0 : $urandom_range(400, 1);
+        sr_enable = 1'b1;
+        lazy      = $urandom_range(1) == 0;
+      end
+    endcase
+    sr_idle = ($urandom_range(1) == 0) ? $urandom_range(40, 0) : $urandom_range(3000, 0);
+
+    cfg.gcfg = '0;
+    cfg.gcfg.ref_all_bank = all_bank;
+    cfg.gcfg.ref_rate = RATE_W'(index % 7);
+    cfg.gcfg.ref_postpone = LIMIT_W'(postpone);
+    cfg.gcfg.ref_pullin = LIMIT_W'(pullin);
+    cfg.gcfg.pd_idle = 16'(pd_idle);
+    cfg.gcfg.sr_enable = sr_enable;
+    cfg.gcfg.sr_idle = 24'(sr_idle);
+
+    $display("config %0d: rate %0d %s P %0d L %0d interval %0d budget %0d/%0d pd %0d sr %0d/%0d %s",
+             index, index % 7, all_bank ? "all-bank" : "per-bank", postpone, pullin, interval,
+             urgent_budget, pbr_cycles, pd_idle, sr_enable, sr_idle, lazy ? "lazy" : "eager");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sequencer and traffic
+  // ---------------------------------------------------------------------------
+  typedef enum int {
+    TR_IDLE,
+    TR_WAKE,
+    TR_BUSY
+  } traffic_e;
+
+  typedef enum int {
+    SQ_NONE,
+    SQ_FW_WAKE,
+    SQ_FW_CMD,
+    SQ_CHG_WAKE,
+    SQ_CHG_DRAIN,
+    SQ_CHG_CATCHUP,
+    SQ_CHG_PRESTAGE,
+    SQ_CHG_PARK,
+    SQ_CHG_RESUME
+  } seq_e;
+
+  traffic_e    traffic;
+  seq_e        sequence_state;
+  int unsigned traffic_left;
+  int unsigned seq_left;
+  int unsigned catchup_wait;
+  bit          use_cmd_wake;
+  bit          hold_catchup;
+  bit          seq_owns_sr;
+  lx_pwr_e     pwr;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      traffic           <= TR_IDLE;
+      traffic_left      <= 200;
+      sequence_state    <= SQ_NONE;
+      seq_left          <= 0;
+      catchup_wait      <= 0;
+      seq_owns_sr       <= 1'b0;
+      seq.sched_empty   <= 1'b1;
+      seq.port_busy     <= '0;
+      seq.port_req      <= '0;
+      seq.phy_busy      <= 1'b0;
+      seq.cmd_req       <= 1'b0;
+      seq.pm_block      <= 1'b0;
+      seq.pm_wake       <= 1'b0;
+      seq.ref_catchup   <= 1'b0;
+      seq.ref_restart   <= 1'b0;
+      refr.bank_pending <= '0;
+      refr.bank_open    <= '0;
+    end else begin
+      seq.ref_restart <= 1'b0;
+
+      // Traffic bursts and idle stretches
+      case (traffic)
+        TR_IDLE: begin
+          seq.sched_empty   <= 1'b1;
+          seq.port_busy     <= '0;
+          seq.phy_busy      <= 1'b0;
+          refr.bank_pending <= '0;
+          if (traffic_left > 0) traffic_left <= traffic_left - 1;
+          else if (sequence_state == SQ_NONE) begin
+            traffic      <= TR_WAKE;
+            seq.port_req <= 3'($urandom_range(7, 1));
+          end
+        end
+        TR_WAKE: begin
+          if (pwr == PWR_ACTIVE && sequence_state == SQ_NONE) begin
+            traffic <= TR_BUSY;
+            traffic_left <= ($urandom_range(
+                2
+            ) == 0) ? $urandom_range(
+                40, 5
+            ) : $urandom_range(
+                2000, 10
+            );
+            seq.port_req <= '0;
+          end
+        end
+        default: begin
+          seq.sched_empty <= $urandom_range(7) == 0;
+          seq.port_busy   <= 3'($urandom_range(7, 1));
+          seq.phy_busy    <= $urandom_range(1) == 0;
+          if ($urandom_range(15) == 0) refr.bank_pending <= NUM_BANKS'($urandom);
+          if ($urandom_range(15) == 0) refr.bank_open <= NUM_BANKS'($urandom);
+          if (traffic_left > 0) traffic_left <= traffic_left - 1;
+          else begin
+            traffic <= TR_IDLE;
+            traffic_left <= ($urandom_range(
+                3
+            ) == 0) ? $urandom_range(
+                12000, 3000
+            ) : $urandom_range(
+                2500, 10
+            );
+          end
+        end
+      endcase
+
+      // Firmware commands and frequency changes
+      case (sequence_state)
+        SQ_NONE: begin
+          // A stray restart checks that the partial interval is dropped
+          if ($urandom_range(3000) == 0) seq.ref_restart <= 1'b1;
+          if ($urandom_range(6000) == 0) begin
+            sequence_state <= SQ_FW_WAKE;
+            use_cmd_wake   <= $urandom_range(1) == 0;
+            seq.pm_block   <= 1'b1;
+          end else if ($urandom_range(9000) == 0) begin
+            sequence_state <= SQ_CHG_WAKE;
+            seq.pm_block   <= 1'b1;
+            seq.pm_wake    <= 1'b1;
+          end
+        end
+        SQ_FW_WAKE: begin
+          seq.cmd_req <= use_cmd_wake;
+          seq.pm_wake <= !use_cmd_wake;
+          if (pwr == PWR_ACTIVE) begin
+            sequence_state <= SQ_FW_CMD;
+            seq.cmd_req    <= 1'b1;
+            seq.pm_wake    <= 1'b0;
+            seq_left       <= $urandom_range(12, 1);
+          end
+        end
+        SQ_FW_CMD: begin
+          if (seq_left > 0) seq_left <= seq_left - 1;
+          else begin
+            sequence_state <= SQ_NONE;
+            seq.cmd_req    <= 1'b0;
+            seq.pm_block   <= 1'b0;
+          end
+        end
+        SQ_CHG_WAKE: begin
+          if (pwr == PWR_ACTIVE) begin
+            sequence_state <= SQ_CHG_DRAIN;
+            seq.pm_wake    <= 1'b0;
+          end
+        end
+        SQ_CHG_DRAIN: begin
+          if (traffic != TR_BUSY) begin
+            sequence_state  <= SQ_CHG_CATCHUP;
+            seq.ref_catchup <= 1'b1;
+            catchup_wait    <= 0;
+            hold_catchup    <= $urandom_range(1) == 0;
+          end
+        end
+        SQ_CHG_CATCHUP: begin
+          catchup_wait <= catchup_wait + 1;
+          if (catchup_wait > CATCHUP_LIMIT) begin
+            fail("catch-up never finished");
+            sequence_state <= SQ_CHG_PRESTAGE;
+          end
+          if (seq.ref_catchup_done) begin
+            sequence_state <= SQ_CHG_PRESTAGE;
+            seq_left       <= $urandom_range(60, 5);
+            if (!hold_catchup) seq.ref_catchup <= 1'b0;
+          end
+        end
+        SQ_CHG_PRESTAGE: begin
+          // The bank side serves a pending refresh before it issues SRE
+          if (seq_left > 0) seq_left <= seq_left - 1;
+          else if (!refr.ref_req) begin
+            sequence_state <= SQ_CHG_PARK;
+            seq_owns_sr    <= 1'b1;
+            seq_left       <= $urandom_range(300, 10);
+          end
+        end
+        SQ_CHG_PARK: begin
+          if (seq_left == 5) seq.ref_restart <= 1'b1;
+          if (seq_left > 0) seq_left <= seq_left - 1;
+          else begin
+            sequence_state <= SQ_CHG_RESUME;
+            seq_owns_sr    <= 1'b0;
+            seq_left       <= $urandom_range(40, 10);
+          end
+        end
+        default: begin
+          if (seq_left > 0) seq_left <= seq_left - 1;
+          else begin
+            sequence_state  <= SQ_NONE;
+            seq.pm_block    <= 1'b0;
+            seq.ref_catchup <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bank side
+  // ---------------------------------------------------------------------------
+  bit          ack_urgent_seen;
+  int unsigned pd_seen;
+  int unsigned sr_seen;
+  int unsigned wake_seen;
+  bit          owned;
+  int unsigned srpd_left;
+  int unsigned entry_delay;
+  longint      now;
+  longint      last_urgent_ack;
+  longint      last_ack;
+  longint      ack_time;
+  longint      spacing_end;
+  bit          ack_pending;
+  bit          long_gap;
+  int unsigned urgent_bound;
+
+  assign seq.pwr_state = pwr;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pwr             <= PWR_ACTIVE;
+      refr.ref_ack    <= 1'b0;
+      ack_urgent_seen <= 1'b0;
+      pd_seen         <= 0;
+      sr_seen         <= 0;
+      wake_seen       <= 0;
+      owned           <= 1'b0;
+      srpd_left       <= 0;
+      entry_delay     <= 1;
+      now             <= 0;
+      last_urgent_ack <= 0;
+      last_ack        <= 0;
+      ack_time        <= 0;
+      ack_pending     <= 1'b0;
+    end else begin
+      refr.ref_ack <= 1'b0;
+
+      // Refresh ack after a random delay, bounded once the request is urgent.
+      // Only an urgent refresh long after the last one may take the whole
+      // budget. Back-to-back urgent refreshes find the banks closed and are
+      // spaced by tPBR2PBR or tRFCab alone.
+      now          <= now + 1;
+      if (refr.ref_ack && refr.ref_urgent) last_urgent_ack <= now;
+      if (refr.ref_ack) last_ack <= now;
+      long_gap     = (now - last_urgent_ack) > 4 * urgent_budget;
+      urgent_bound = long_gap ? urgent_budget : 2;
+      spacing_end  = last_ack + (refr.ref_all ? rfc_cycles : pbr_cycles);
+
+      if (!refr.ref_req || refr.ref_ack) begin
+        ack_pending     <= 1'b0;
+        ack_urgent_seen <= 1'b0;
+      end else if (!ack_pending) begin
+        ack_pending <= 1'b1;
+        ack_urgent_seen <= refr.ref_urgent;
+        ack_time <= now + (refr.ref_urgent ? $urandom_range(
+            urgent_bound, 1
+        ) : $urandom_range(
+            lazy ? LAZY_DELAY : EAGER_DELAY, 1
+        ));
+      end else if (refr.ref_urgent && !ack_urgent_seen) begin
+        ack_urgent_seen <= 1'b1;
+        if (ack_time > now + urgent_bound) ack_time <= now + $urandom_range(urgent_bound, 1);
+      end else if (pwr == PWR_ACTIVE && now >= ack_time && now >= spacing_end) begin
+        refr.ref_ack <= 1'b1;
+      end
+
+      // Power-state commands
+      if (!refr.pd_req && !refr.sr_req) entry_delay <= $urandom_range(6, 1);
+      pd_seen   <= refr.pd_req ? pd_seen + 1 : 0;
+      sr_seen   <= refr.sr_req ? sr_seen + 1 : 0;
+      wake_seen <= refr.wake_req ? wake_seen + 1 : 0;
+      if (sequence_state == SQ_CHG_PRESTAGE && seq_left == 0 && !refr.ref_req) begin
+        pwr       <= PWR_SR;
+        srpd_left <= 3;
+      end else if (sequence_state == SQ_CHG_PARK) begin
+        if (srpd_left > 0) srpd_left <= srpd_left - 1;
+        else if (seq_left > 1) pwr <= PWR_SRPD;
+        else pwr <= PWR_SR;
+      end else if (sequence_state == SQ_CHG_RESUME && (pwr != PWR_ACTIVE) && !owned) begin
+        pwr <= PWR_ACTIVE;
+      end else if (pwr == PWR_ACTIVE && sr_seen > entry_delay && !refr.ref_ack) begin
+        pwr   <= PWR_SR;
+        owned <= 1'b1;
+      end else if (pwr == PWR_ACTIVE && pd_seen > entry_delay && !refr.ref_ack) begin
+        pwr   <= PWR_PD;
+        owned <= 1'b1;
+      end else if (pwr == PWR_PD && sr_seen > 1) begin
+        pwr   <= PWR_ACTIVE;
+        owned <= 1'b0;
+      end else if (pwr == PWR_SR && owned && !refr.wake_req && $urandom_range(200) == 0) begin
+        pwr <= PWR_SRPD;
+      end else if (wake_seen > $urandom_range(WAKE_LIMIT - 1)) begin
+        if (pwr == PWR_SRPD) pwr <= PWR_SR;
+        else begin
+          pwr   <= PWR_ACTIVE;
+          owned <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference debt model and checks
+  // ---------------------------------------------------------------------------
+  int                debt;
+  int unsigned       timer;
+  int unsigned       idle_count;
+  bit                idle;
+  bit                in_sr;
+  bit                was_sr;
+  bit                refab_since_srx;
+  bit          [7:0] banks_since_srx;
+  bit          [7:0] round_banks;
+  int unsigned       wake_pending;
+  int unsigned       settle;
+  int unsigned       count_pb;
+  int unsigned       count_ab;
+  int unsigned       count_rounds;
+  int unsigned       count_pd;
+  int unsigned       count_sr;
+  int unsigned       count_wake_traffic;
+  int unsigned       count_wake_refresh;
+  int unsigned       count_catchup;
+  int unsigned       count_catchup_rule;
+  int unsigned       catchup_idle;
+  bit                ref_req_q;
+  logic        [7:0] pending_q;
+  logic        [7:0] open_q;
+  logic        [7:0] round_q;
+  bit                catchup_q;
+  int unsigned       count_pullin;
+  int unsigned       count_urgent;
+  bit                pd_req_q;
+  bit                sr_req_q;
+  bit                wake_req_q;
+  lx_pwr_e           prev_pwr;
+  int unsigned       pullin_slack;
+
+  int unsigned       refresh_time;
+  int unsigned       pullin_settle;
+
+  // Idle time after which an eager bank side must have pulled in fully
+  always_comb begin
+    real net_rate;
+    refresh_time = all_bank ? rfc_cycles : pbr_cycles;
+    if (refresh_time < EAGER_DELAY + 3) refresh_time = EAGER_DELAY + 3;
+    net_rate = (all_bank ? 8.0 : 1.0) / refresh_time - 1.0 / interval;
+    if (net_rate <= 0.0) pullin_settle = 0;
+    else pullin_settle = int'((postpone + pullin + 8) / net_rate);
+    if (pullin_settle > PULLIN_SETTLE_MAX) pullin_settle = 0;
+    pullin_slack = (refresh_time + 4) / interval + 1;
+  end
+  assign idle = seq.sched_empty && (seq.port_busy == '0) && (seq.port_req == '0)
+      && !seq.phy_busy && !seq.cmd_req && !seq.pm_block;
+  assign in_sr = (pwr == PWR_SR) || (pwr == PWR_SRPD);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      debt            <= 0;
+      timer           <= 0;
+      idle_count      <= 0;
+      was_sr          <= 1'b0;
+      refab_since_srx <= 1'b0;
+      banks_since_srx <= '0;
+      round_banks     <= '0;
+      wake_pending    <= 0;
+      settle          <= 0;
+      pd_req_q        <= 1'b0;
+      sr_req_q        <= 1'b0;
+      wake_req_q      <= 1'b0;
+      catchup_idle    <= 0;
+      ref_req_q       <= 1'b0;
+      catchup_q       <= 1'b0;
+    end else begin : model
+      int next_debt;
+      next_debt = debt;
+
+      // Accrual
+      if (!seq.ref_enable || in_sr || seq.ref_restart) timer <= 0;
+      else if (timer + 1 >= interval) begin
+        timer <= 0;
+        next_debt++;
+      end else timer <= timer + 1;
+
+      // Payment and round coverage
+      if (refr.ref_ack) begin
+        if (refr.ref_all) begin
+          next_debt -= 8;
+          count_ab++;
+          refab_since_srx <= 1'b1;
+          round_banks     <= '0;
+        end else begin
+          next_debt -= 1;
+          count_pb++;
+          banks_since_srx[refr.ref_bank] <= 1'b1;
+          if (round_banks[refr.ref_bank])
+            fail($sformatf("bank %0d refreshed twice in a round", refr.ref_bank));
+          if ((round_banks | (8'd1 << refr.ref_bank)) == 8'hff) begin
+            round_banks <= '0;
+            count_rounds++;
+          end else round_banks[refr.ref_bank] <= 1'b1;
+        end
+        if (refr.ref_urgent) count_urgent++;
+      end
+      debt   <= next_debt;
+
+      was_sr <= in_sr;
+      if (was_sr && !in_sr) begin
+        refab_since_srx <= 1'b0;
+        banks_since_srx <= '0;
+      end
+
+      // Debt limits and agreement with the design
+      if (next_debt > postpone) fail($sformatf("debt %0d above postpone %0d", next_debt, postpone));
+      if (next_debt < -pullin) fail($sformatf("debt %0d below pull-in %0d", next_debt, pullin));
+      if (int'(dut.debt_q) != debt) fail($sformatf("design debt %0d, model %0d", dut.debt_q, debt));
+
+      // Pull-in reaches its floor on a long idle stretch with the bank eager
+      if (idle && pwr == PWR_ACTIVE && !lazy && pd_idle == 0 && !sr_enable) begin
+        settle <= settle + 1;
+        if (pullin_settle != 0 && settle == pullin_settle) begin
+          count_pullin++;
+          if (debt > (all_bank ? 8 : 1) - pullin + int'(pullin_slack))
+            fail($sformatf("pull-in stopped at debt %0d, limit %0d", debt, pullin));
+        end
+      end else settle <= 0;
+
+      // Idle entry
+      idle_count <= idle ? idle_count + 1 : 0;
+      pd_req_q   <= refr.pd_req;
+      sr_req_q   <= refr.sr_req;
+      wake_req_q <= refr.wake_req;
+      if (refr.pd_req && !pd_req_q) begin
+        if (pd_idle == 0 || idle_count < pd_idle)
+          fail($sformatf("power-down requested after %0d idle cycles", idle_count));
+      end
+      if (refr.sr_req && !sr_req_q) begin
+        if (!sr_enable || idle_count < sr_idle) fail("self-refresh requested too early");
+        if (!refab_since_srx && banks_since_srx != 8'hff)
+          fail("self-refresh requested with no refresh since exit");
+      end
+      prev_pwr <= pwr;
+      if (pwr == PWR_PD && prev_pwr == PWR_ACTIVE) count_pd++;
+      if (pwr == PWR_SR && prev_pwr == PWR_ACTIVE && owned) count_sr++;
+
+      // Power-state requests only while idle, one at a time
+      if ((refr.pd_req || refr.sr_req) && (!idle || refr.ref_req))
+        fail("power-state request while busy or refreshing");
+      if (refr.pd_req && (refr.sr_req || pwr != PWR_ACTIVE))
+        fail("power-down request out of place");
+      if (refr.sr_req && pwr != PWR_ACTIVE && pwr != PWR_PD)
+        fail("self-refresh request out of place");
+      if (refr.wake_req && pwr == PWR_ACTIVE) fail("wake request while active");
+
+      // Wake within a few cycles of traffic or a firmware command
+      if (owned && pwr != PWR_ACTIVE && !refr.wake_req
+          && (seq.port_req != '0 || seq.cmd_req || seq.pm_wake))
+        wake_pending <= wake_pending + 1;
+      else wake_pending <= 0;
+      if (wake_pending > WAKE_LIMIT) fail("no wake on traffic");
+      if (refr.wake_req && !wake_req_q) begin
+        if (!owned) fail("wake requested for a state the sequencer owns");
+        else if (seq.port_req != '0 || !idle) count_wake_traffic++;
+        else if (pwr == PWR_PD) count_wake_refresh++;
+      end
+
+      // REFPB picks an idle closed bank of the round, then an idle open one
+      pending_q <= refr.bank_pending;
+      open_q    <= refr.bank_open;
+      round_q   <= round_banks;
+      if (refr.ref_req && !ref_req_q && !refr.ref_all) begin
+        logic [7:0] idle_closed;
+        logic [7:0] idle_any;
+        idle_any    = ~round_q & ~pending_q;
+        idle_closed = idle_any & ~open_q;
+        if (idle_closed != '0 && !idle_closed[refr.ref_bank])
+          fail($sformatf("REFPB to bank %0d while an idle closed bank was left", refr.ref_bank));
+        else if (idle_any != '0 && !idle_any[refr.ref_bank])
+          fail($sformatf("REFPB to bank %0d while an idle bank was left", refr.ref_bank));
+        if (round_q[refr.ref_bank]) fail("REFPB to a bank already refreshed in the round");
+      end
+
+      // Catch-up keeps a REFAB requested until it is done
+      if (sequence_state == SQ_CHG_CATCHUP && !seq.ref_catchup_done && !refr.ref_req
+          && debt >= 8 - pullin)
+        catchup_idle <= catchup_idle + 1;
+      else catchup_idle <= 0;
+      if (catchup_idle > 3) fail("catch-up not refreshing");
+      ref_req_q <= refr.ref_req;
+      catchup_q <= seq.ref_catchup;
+      if (catchup_q && refr.ref_req && !ref_req_q && !refr.ref_all)
+        fail("catch-up refresh is not REFAB");
+      if (sequence_state == SQ_CHG_CATCHUP && catchup_wait == 0 && !refab_since_srx
+          && banks_since_srx != 8'hff)
+        count_catchup_rule++;
+
+      // Catch-up result
+      if (seq.ref_catchup_done && sequence_state == SQ_CHG_CATCHUP) begin
+        count_catchup++;
+        if (debt > postpone - 8) fail($sformatf("catch-up done at debt %0d", debt));
+        if (!refab_since_srx && banks_since_srx != 8'hff)
+          fail("catch-up done with no refresh since exit");
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ref enable after reset
+  // ---------------------------------------------------------------------------
+  int unsigned enable_left;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq.ref_enable <= 1'b0;
+      enable_left    <= 20;
+    end else if (enable_left > 0) begin
+      enable_left <= enable_left - 1;
+    end else begin
+      seq.ref_enable <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int unsigned reset_at;
+    int unsigned pb_before;
+    int unsigned ab_before;
+
+    void'($urandom(SEED));
+    errors             = 0;
+    count_pb           = 0;
+    count_ab           = 0;
+    count_rounds       = 0;
+    count_pd           = 0;
+    count_sr           = 0;
+    count_wake_traffic = 0;
+    count_wake_refresh = 0;
+    count_catchup      = 0;
+    count_catchup_rule = 0;
+    count_pullin       = 0;
+    count_urgent       = 0;
+    cfg.timing         = '0;
+    cfg.gcfg           = '0;
+    rst_n              = 1'b0;
+
+    for (int index = 0; index < NUM_CONFIGS; index++) begin
+      @(negedge clk);
+      pick_config(index);
+      pb_before = count_pb;
+      ab_before = count_ab;
+      repeat (4) @(posedge clk);
+      rst_n <= 1'b1;
+
+      // Reset lands at a random point of the run, usually in mid-traffic
+      reset_at = $urandom_range(CONFIG_CYCLES, CONFIG_CYCLES / 2);
+      repeat (reset_at) @(posedge clk);
+      rst_n <= 1'b0;
+
+      if (all_bank && count_ab == ab_before) fail("no REFAB issued in all-bank mode");
+      if (!all_bank && count_pb == pb_before) fail("no REFPB issued in per-bank mode");
+    end
+
+    $display("REFPB %0d, REFAB %0d, rounds %0d, urgent %0d, pull-in checks %0d", count_pb,
+             count_ab, count_rounds, count_urgent, count_pullin);
+    $display("power-down %0d, self-refresh %0d, traffic wakes %0d, refresh wakes %0d", count_pd,
+             count_sr, count_wake_traffic, count_wake_refresh);
+    $display("catch-ups %0d, of which %0d started with no refresh since exit", count_catchup,
+             count_catchup_rule);
+    if (count_rounds == 0 || count_pd == 0 || count_sr == 0 || count_wake_traffic == 0
+        || count_wake_refresh == 0 || count_catchup == 0 || count_catchup_rule == 0
+        || count_pullin == 0 || count_urgent == 0)
+      fail("a scenario was never reached");
+
+    if (errors != 0) $fatal(1, "%0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
