@@ -36,12 +36,19 @@ interface lx_seq_if;
   logic                            pm_block;
   logic                            pm_wake;
 
-  // Table load
+  // Table load: load_req is a one-cycle pulse with load_point valid in that
+  // cycle, and load_done a one-cycle pulse once the timing set is active and
+  // all eight delay codes are written
   logic                            load_req;
   logic            [  POINT_W-1:0] load_point;
   logic                            load_done;
 
-  // Firmware requests from the registers
+  // Shadow table of tab_point, read by the sequencer
+  logic            [  POINT_W-1:0] tab_point;
+  lx_point_t                       tab;
+
+  // Firmware requests from the registers: fw_init_req and fw_mr_req are
+  // one-cycle pulses, and the fields stay stable while fw_mr_busy is high
   logic                            fw_init_req;
   logic            [  POINT_W-1:0] fw_boot_point;
   logic                            fw_mr_req;
@@ -89,6 +96,8 @@ interface lx_seq_if;
       output load_req,
       output load_point,
       input load_done,
+      output tab_point,
+      input tab,
       input fw_init_req,
       input fw_boot_point,
       input fw_mr_req,
@@ -146,6 +155,8 @@ interface lx_seq_if;
       input load_req,
       input load_point,
       output load_done,
+      input tab_point,
+      output tab,
       output fw_init_req,
       output fw_boot_point,
       output fw_mr_req,

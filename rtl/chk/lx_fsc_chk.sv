@@ -1,0 +1,294 @@
+// =============================================================================
+// lx_fsc_chk.sv : sequencer handshake and ordering assertions
+// =============================================================================
+
+module lx_fsc_chk
+  import lx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [1:0] role_i,
+
+    // Request, PMIC and clock controller, answers after synchronization
+    input logic       dvfs_req,
+    input logic       dvfs_ack_o,
+    input logic [5:0] dvfs_status_o,
+    input logic       pmic_req_o,
+    input logic [7:0] pmic_vsel_o,
+    input logic       pmic_ack,
+    input logic       pmic_nack,
+    input logic       pmic_expired,
+    input logic       clkc_req_o,
+    input logic [7:0] clkc_sel_o,
+    input logic       clkc_ack,
+    input logic       clkc_nack,
+    input logic       clkc_expired,
+
+    // Peer port
+    input logic       peer_req_o,
+    input logic       peer_tag_o,
+    input logic [1:0] peer_cmd_o,
+    input logic       peer_park_o,
+    input logic       peer_done_o,
+    input logic       peer_req_i,
+    input logic       peer_tag_i,
+    input logic [1:0] peer_cmd_i,
+    input logic       peer_park_i,
+    input logic       peer_done_i,
+
+    // Sequence port
+    input logic                    sched_empty,
+    input logic    [NUM_PORTS-1:0] port_busy,
+    input logic                    phy_busy,
+    input logic                    adm_stop,
+    input logic                    cmd_req,
+    input lx_cmd_e                 cmd,
+    input logic    [     MR_W-1:0] cmd_mr_addr,
+    input logic    [     MR_W-1:0] cmd_mr_data,
+    input logic                    cmd_ack,
+    input logic                    load_req,
+    input logic                    init_busy,
+    input logic                    chg_busy,
+    input logic                    fatal,
+    input logic                    dram_reset_n_o,
+    input logic                    evt_chg_done,
+
+    // Change state
+    input logic [1:0] hs_done,
+    input logic       same_point,
+    input logic       in_sr
+);
+
+  logic is_leader;
+  logic is_follower;
+  logic drained;
+
+  assign is_leader   = role_i == ROLE_LEADER;
+  assign is_follower = role_i == ROLE_FOLLOWER;
+  assign drained     = sched_empty && !(|port_busy) && !phy_busy;
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  a_reset_outputs :
+  assert property (@(posedge clk) !rst_n |=>
+      !dvfs_ack_o && !pmic_req_o && !clkc_req_o && !peer_req_o && (peer_cmd_o == PEER_NONE)
+      && !peer_park_o && !peer_done_o && !dram_reset_n_o && !cmd_req)
+  else $error("handshake output high or DRAM reset released in or just after reset");
+
+  a_dram_reset_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) dram_reset_n_o |=> dram_reset_n_o)
+  else $error("DRAM reset asserted again without a controller reset");
+
+  // ---------------------------------------------------------------------------
+  // DVFS request
+  // ---------------------------------------------------------------------------
+  a_dvfs_ack_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(dvfs_ack_o) |-> dvfs_req)
+  else $error("DVFS acknowledge without a request");
+
+  a_dvfs_ack_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) dvfs_ack_o && dvfs_req |=> dvfs_ack_o)
+  else $error("DVFS acknowledge dropped while the request is high");
+
+  a_dvfs_ack_release :
+  assert property (@(posedge clk) disable iff (!rst_n) dvfs_ack_o && !dvfs_req |=> !dvfs_ack_o)
+  else $error("DVFS acknowledge held after the request fell");
+
+  a_dvfs_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dvfs_ack_o |-> (dvfs_status_o[1:0] != DVFS_NONE) && ($stable(
+      dvfs_status_o
+  ) || $rose(
+      dvfs_ack_o
+  )))
+  else $error("DVFS status empty or changing while acknowledged");
+
+  // ---------------------------------------------------------------------------
+  // PMIC and clock controller
+  // ---------------------------------------------------------------------------
+  a_pmic_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      pmic_req_o
+  ) |-> !pmic_ack && !pmic_nack)
+  else $error("PMIC request raised before the last answer was released");
+
+  a_pmic_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pmic_req_o && !pmic_ack && !pmic_nack && !pmic_expired |=> pmic_req_o)
+  else $error("PMIC request withdrawn before an answer or timeout");
+
+  a_pmic_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pmic_req_o && (pmic_ack || pmic_nack) |=> !pmic_req_o)
+  else $error("PMIC request held after its answer");
+
+  a_pmic_data :
+  assert property (@(posedge clk) disable iff (!rst_n) pmic_req_o ##1 pmic_req_o |-> $stable(
+      pmic_vsel_o
+  ))
+  else $error("PMIC voltage code changed while requested");
+
+  a_clkc_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      clkc_req_o
+  ) |-> !clkc_ack && !clkc_nack)
+  else $error("clock request raised before the last answer was released");
+
+  a_clkc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clkc_req_o && !clkc_ack && !clkc_nack && !clkc_expired |=> clkc_req_o)
+  else $error("clock request withdrawn before an answer or timeout");
+
+  a_clkc_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clkc_req_o && (clkc_ack || clkc_nack) |=> !clkc_req_o)
+  else $error("clock request held after its answer");
+
+  a_clkc_data :
+  assert property (@(posedge clk) disable iff (!rst_n) clkc_req_o ##1 clkc_req_o |-> $stable(
+      clkc_sel_o
+  ))
+  else $error("clock select changed while requested");
+
+  a_one_device :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pmic_req_o && clkc_req_o))
+  else $error("PMIC and clock controller requested together");
+
+  a_follower_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) is_follower |-> !pmic_req_o && !clkc_req_o)
+  else $error("follower talks to the PMIC or clock controller");
+
+  // ---------------------------------------------------------------------------
+  // Sequence commands
+  // ---------------------------------------------------------------------------
+  a_sre_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_req && (cmd == CMD_SRE) |-> adm_stop && drained)
+  else $error("self-refresh entry requested before the channel drained");
+
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_req && !cmd_ack && (cmd != CMD_SRE) |=>
+      cmd_req && $stable(
+      cmd
+  ) && $stable(
+      cmd_mr_addr
+  ) && $stable(
+      cmd_mr_data
+  ))
+  else $error("sequence command changed before its acknowledge");
+
+  a_load_after_handshakes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_req && !init_busy |-> adm_stop &&
+      (is_follower ? (peer_req_i && (peer_cmd_i == PEER_GO) && (peer_tag_i == peer_tag_o)) :
+                     (same_point || (hs_done == 2'b11))))
+  else $error("table loaded before every handshake succeeded");
+
+  // ---------------------------------------------------------------------------
+  // Peer port
+  // ---------------------------------------------------------------------------
+  a_leader_tag_toggle :
+  assert property (@(posedge clk) disable iff (!rst_n) is_leader && $rose(
+      peer_req_o
+  ) |-> peer_tag_o != $past(
+      peer_tag_o
+  ))
+  else $error("leader started a change without a new tag");
+
+  a_leader_go_on_park :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_leader && (peer_cmd_o == PEER_GO) && $changed(
+      peer_cmd_o
+  ) |-> peer_park_i && (peer_tag_i == peer_tag_o))
+  else $error("go sent without a park of the current tag");
+
+  a_leader_done_on_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) is_leader && evt_chg_done |-> $past(
+      peer_done_i && (peer_tag_i == peer_tag_o)
+  ))
+  else $error("change completed without a done of the current tag");
+
+  a_follower_new_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) is_follower && $rose(
+      chg_busy
+  ) |-> (peer_tag_o == $past(
+      peer_tag_i
+  )) && ($past(
+      peer_tag_o
+  ) != $past(
+      peer_tag_i
+  )))
+  else $error("follower started a change on a stale tag");
+
+  a_follower_park_state :
+  assert property (@(posedge clk) disable iff (!rst_n) peer_park_o |-> in_sr && is_follower)
+  else $error("park reported outside self-refresh");
+
+  // ---------------------------------------------------------------------------
+  // Fatal
+  // ---------------------------------------------------------------------------
+  a_fatal_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) fatal |=> fatal)
+  else $error("fatal cleared without reset");
+
+  a_fatal_parked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fatal |-> adm_stop && in_sr && !cmd_req && !pmic_req_o && !clkc_req_o)
+  else $error("channel left self-refresh or resumed after a fatal error");
+
+  a_fatal_peer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fatal && is_leader |-> peer_req_o && (peer_cmd_o == PEER_FATAL))
+  else $error("leader fatal not held on the peer port");
+
+endmodule
+
+bind lx_fsc lx_fsc_chk u_lx_fsc_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .role_i        (role_i),
+    .dvfs_req      (dvfs_req),
+    .dvfs_ack_o    (dvfs_ack_o),
+    .dvfs_status_o (dvfs_status_o),
+    .pmic_req_o    (pmic_req_o),
+    .pmic_vsel_o   (pmic_vsel_o),
+    .pmic_ack      (pmic_ack),
+    .pmic_nack     (pmic_nack),
+    .pmic_expired  (u_pwr.u_pmic.expired),
+    .clkc_req_o    (clkc_req_o),
+    .clkc_sel_o    (clkc_sel_o),
+    .clkc_ack      (clkc_ack),
+    .clkc_nack     (clkc_nack),
+    .clkc_expired  (u_pwr.u_clkc.expired),
+    .peer_req_o    (peer_req_o),
+    .peer_tag_o    (peer_tag_o),
+    .peer_cmd_o    (peer_cmd_o),
+    .peer_park_o   (peer_park_o),
+    .peer_done_o   (peer_done_o),
+    .peer_req_i    (peer_req_i),
+    .peer_tag_i    (peer_tag_i),
+    .peer_cmd_i    (peer_cmd_i),
+    .peer_park_i   (peer_park_i),
+    .peer_done_i   (peer_done_i),
+    .sched_empty   (seq.sched_empty),
+    .port_busy     (seq.port_busy),
+    .phy_busy      (seq.phy_busy),
+    .adm_stop      (seq.adm_stop),
+    .cmd_req       (seq.cmd_req),
+    .cmd           (seq.cmd),
+    .cmd_mr_addr   (seq.cmd_mr_addr),
+    .cmd_mr_data   (seq.cmd_mr_data),
+    .cmd_ack       (seq.cmd_ack),
+    .load_req      (seq.load_req),
+    .init_busy     (seq.init_busy),
+    .chg_busy      (seq.chg_busy),
+    .fatal         (seq.fatal),
+    .dram_reset_n_o(dram_reset_n_o),
+    .evt_chg_done  (evt_o.chg_done),
+    .hs_done       (u_chg.hs_done),
+    .same_point    (u_chg.same_point),
+    .in_sr         (u_chg.in_sr)
+);

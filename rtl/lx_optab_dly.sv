@@ -1,0 +1,129 @@
+// =============================================================================
+// lx_optab_dly.sv : delay-code load and firmware access
+// =============================================================================
+
+module lx_optab_dly
+  import lx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Load of a table's codes
+    input  logic                           load_i,
+    input  logic [POINT_W-1:0]             load_point_i,
+    output logic [POINT_W-1:0]             code_point_o,
+    input  logic [NUM_DLY-1:0][CODE_W-1:0] codes_i,
+    output logic                           load_done_o,
+
+    // Firmware access
+    input  logic                 fw_go_i,
+    input  logic                 fw_write_i,
+    input  logic [DLY_IDX_W-1:0] fw_idx_i,
+    input  logic [   CODE_W-1:0] fw_wdata_i,
+    output logic                 fw_busy_o,
+    output logic [   CODE_W-1:0] fw_rdata_o,
+
+    // PHY delay-code port
+    output logic                 dly_req_o,
+    output logic                 dly_we_o,
+    output logic [DLY_IDX_W-1:0] dly_idx_o,
+    output logic [   CODE_W-1:0] dly_wdata_o,
+    input  logic                 dly_ack_i,
+    input  logic [   CODE_W-1:0] dly_rdata_i
+);
+
+  typedef enum logic [1:0] {
+    DLY_IDLE,
+    DLY_LOAD,
+    DLY_FW
+  } dly_state_e;
+
+  localparam logic [DLY_IDX_W-1:0] LAST_IDX = DLY_IDX_W'(NUM_DLY - 1);
+
+  dly_state_e                 state;
+  logic                       load_pending;
+  logic                       fw_pending;
+  logic       [  POINT_W-1:0] code_point;
+  logic                       req;
+  logic                       we;
+  logic       [DLY_IDX_W-1:0] idx;
+  logic       [   CODE_W-1:0] wdata;
+  logic       [   CODE_W-1:0] rdata;
+  logic                       load_start;
+  logic                       fw_start;
+  logic                       last_ack;
+
+  // The load wins over a waiting firmware access, never over one in flight
+  assign load_start   = (state == DLY_IDLE) && (load_i || load_pending);
+  assign fw_start     = (state == DLY_IDLE) && !load_start && fw_pending;
+  assign last_ack     = (state == DLY_LOAD) && dly_ack_i && (idx == LAST_IDX);
+  assign code_point_o = load_i ? load_point_i : code_point;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state        <= DLY_IDLE;
+      load_pending <= 1'b0;
+      fw_pending   <= 1'b0;
+      code_point   <= '0;
+      req          <= 1'b0;
+      we           <= 1'b0;
+      idx          <= '0;
+      wdata        <= '0;
+      rdata        <= '0;
+    end else begin
+      if (load_i) begin
+        code_point <= load_point_i;
+      end
+      if (fw_go_i) begin
+        fw_pending <= 1'b1;
+      end
+
+      // Request start
+      if (load_start) begin
+        state        <= DLY_LOAD;
+        load_pending <= 1'b0;
+        req          <= 1'b1;
+        we           <= 1'b1;
+        idx          <= '0;
+        wdata        <= codes_i[0];
+      end else if (load_i) begin
+        load_pending <= 1'b1;
+      end
+      if (fw_start) begin
+        state      <= DLY_FW;
+        fw_pending <= 1'b0;
+        req        <= 1'b1;
+        we         <= fw_write_i;
+        idx        <= fw_idx_i;
+        wdata      <= fw_wdata_i;
+      end
+
+      // Acknowledge
+      if (state == DLY_LOAD && dly_ack_i) begin
+        if (last_ack) begin
+          state <= DLY_IDLE;
+          req   <= 1'b0;
+        end else begin
+          idx   <= idx + 1'b1;
+          wdata <= codes_i[idx+1'b1];
+        end
+      end
+      if (state == DLY_FW && dly_ack_i) begin
+        state <= DLY_IDLE;
+        req   <= 1'b0;
+        if (!we) begin
+          rdata <= dly_rdata_i;
+        end
+      end
+    end
+  end
+
+  assign load_done_o = last_ack;
+  assign fw_busy_o   = fw_pending || (state == DLY_FW);
+  assign fw_rdata_o  = rdata;
+  assign dly_req_o   = req;
+  assign dly_we_o    = we;
+  assign dly_idx_o   = idx;
+  assign dly_wdata_o = wdata;
+
+endmodule
