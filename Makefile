@@ -27,8 +27,8 @@ ci: lint elab test formal
 # Lint and elaboration
 # -----------------------------------------------------------------------------
 lint:
-	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module lx_dmc rtl/lint_waivers.vlt
-	slang --top lx_dmc -f $(RTL_F) -Weverything -Wno-unused -Wno-padding --error-limit 20
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(SIM_F) --top-module lx_dmc rtl/lint_waivers.vlt
+	slang --top lx_dmc -f $(RTL_F) -f $(SIM_F) -Weverything -Wno-unused -Wno-padding --error-limit 20
 
 elab:
 	@mkdir -p $(BUILD)/elab

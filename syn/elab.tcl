@@ -1,7 +1,6 @@
 # =============================================================================
 # elab.tcl : whole-design elaboration and structural checks
 # =============================================================================
-yosys -import
 
 proc read_list {path} {
   set handle [open $path]
@@ -10,16 +9,16 @@ proc read_list {path} {
   return $files
 }
 
-read_slang --top lx_dmc {*}[read_list rtl/lx_dmc.f] {*}[read_list rtl/sim/lx_sim.f]
-hierarchy -check -top lx_dmc
-proc
-flatten
-opt_clean
+yosys read_slang --top lx_dmc {*}[read_list rtl/lx_dmc.f] {*}[read_list rtl/sim/lx_sim.f]
+yosys hierarchy -check -top lx_dmc
+yosys proc
+yosys flatten
+yosys opt_clean
 
 # Undriven, multiply driven nets and combinational loops stop the run
-check -assert
+yosys check -assert
 
 # No latch anywhere
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$_DLATCH_*
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$_DLATCH_*
 
-stat -top lx_dmc
+yosys stat -top lx_dmc

@@ -12,7 +12,7 @@ synth:
 	$(ORFS_MAKE) synth
 	cd $(SYN_WORK) && LX_ROOT=$(CURDIR) \
 	  STA_NETLIST=$$(ls results/asap7/lx_dmc/base/1_synth.v results/asap7/lx_dmc/base/1_2_yosys.v 2>/dev/null | head -1) \
-	  STA_LIBS="$$($(ORFS_MAKE) --no-print-directory print-WC_LIB_FILES | sed 's/^WC_LIB_FILES = //')" \
+	  STA_LIBS="$$($(ORFS_MAKE) --no-print-directory print-WC_LIB_FILES | sed 's/^WC_LIB_FILES[:=] *//')" \
 	  sta -exit $(CURDIR)/syn/sta.tcl | tee $(SYN_WORK)/sta_wc.log
 	@grep -A40 "Number of cells" $(SYN_WORK)/reports/asap7/lx_dmc/base/synth_stat.txt | head -5 || true
 
