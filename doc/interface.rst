@@ -284,6 +284,7 @@ active timing set of section 7 and are in CK unless stated.
    Any four ACT                      the fifth ACT after the first           tFAW
    PRE bank b                        ACT or REFPB bank b                     tRPpb
    PREA                              ACT, REFAB, REFPB, SRE, MRW, MRR        tRPab
+   PRE bank b                        REFAB, SRE, MRW, MRR                    tRPpb
    PRE or PREA                       PRE or PREA                             tPPD
    RD (BL)                           RD or WR                                tCCD x BL/16
    WR (BL)                           WR                                      tCCD x BL/16
@@ -292,11 +293,14 @@ active timing set of section 7 and are in CK unless stated.
    WR (BL)                           RD                                      WL + BL/2 + tWTR
    RD (BL) bank b                    PRE bank b, PREA                        BL/2 + tRTP - 8
    WR (BL) bank b                    PRE bank b, PREA                        WL + BL/2 + tWR
-   REFPB bank b                      any command to bank b                   tRFCpb
+   REFPB bank b                      any command to bank b, and every        tRFCpb
+                                     all-bank command
    REFPB                             ACT other bank                          tRRD
    REFPB                             REFPB                                   tPBR2PBR
    REFAB                             any command                             tRFCab
    MRW                               any command                             tMRW
+   MRW changing the operating        any command                             tFC
+   select
    MRR                               any command                             tMRR
    SRE                               SRX                                     tSR
    SRX                               any command but PDE                     tXSR
@@ -314,7 +318,11 @@ The states below also bind.
 * No command is issued while ``phy_dram_reset_n`` is low, except that the
   first command after initialization's reset release is PDX.
 * The data bus is never driven by a read and a write at once, which the
-  turnaround rules above ensure.
+  turnaround rules above ensure. An MRR counts as a BL16 RD in every data-bus
+  and turnaround rule.
+* A MRW writes, and a MRR reads, the set point named by the write select of
+  the descriptor register (section 8.4).
+* RL and WL are from 4 to 60 CK.
 * Between a SRX and the next SRE there is at least one REFAB, or one REFPB to
   each of the eight banks.
 
@@ -326,7 +334,10 @@ pays eight. While initialized and not in self-refresh, one unit is added every
 tREFI / 8 cycles, scaled by the rate multiplier of ``REFCTL.RATE``, so the
 interval is tREFI >> (3 + log2 of the multiplier) cycles, with tREFI in cycles
 from the active table. The debt never exceeds ``REFCTL.POSTPONE`` units and
-never falls below minus ``REFCTL.PULLIN`` units. The interval timer restarts at
+never falls below minus ``REFCTL.PULLIN`` units. The controller raises a
+refresh to urgent a few units below the postpone limit, enough to cover the
+longest command sequence that can stand before it, so POSTPONE plus PULLIN must
+be at least 24 units and POSTPONE at least 16. The interval timer restarts at
 self-refresh exit and at the load step of a change, and the partial interval is
 dropped at self-refresh entry. The debt is carried unchanged across
 self-refresh and across a change. The debt counting starts at zero when
@@ -471,10 +482,14 @@ in its own 32-bit register, value in the low bits.
 8.1 Access
 ----------
 
-APB4 transfers complete with one wait state or more. A read or write of an
-address not listed, or a write of a table that is the target of a change in
-progress, completes with PSLVERR and has no effect. PSTRB is honoured per
-byte. Reserved bits read as zero. Table n is at 0x400 + 0x100 x n.
+APB4 transfers complete with exactly one wait state. A read or write of an
+address not listed (including an address not aligned to four bytes and every
+address from 0x800 up), or a write of a table that is the target of a change in
+progress, completes with PSLVERR and has no effect. A write of a read-only
+register is ignored without an error. PSTRB is honoured per byte. Reserved bits
+read as zero. Table n is at 0x400 + 0x100 x n. A list count above its maximum
+is taken as the maximum. The timeouts TO_DRAIN, TO_HS and TO_PEER and the
+initialization times reset to zero, and a timeout of zero never expires.
 
 8.2 Global registers
 --------------------
@@ -573,10 +588,21 @@ writes one PHY delay code. Its result is in DLYDATA when busy clears.
 
 Mode-register values are opaque to the controller except for the register
 named by SPDESC, whose write-select and operating-select bits the controller
-owns. It keeps the last value written to that register. Every MRW to that
-address, from a list or from firmware, has the two select bits replaced: with
-the active set for firmware writes and for the final write of a switch, and
-with the inactive set for pre-stage writes.
+owns. It keeps the last value written to that register, before replacement.
+Every MRW to that address, from a list or from firmware, has the two select
+bits replaced as listed below.
+
+.. table:: Select bits written to the descriptor register
+
+   ===========================================  ============  ================
+   Write                                        Write select  Operating select
+   ===========================================  ============  ================
+   Initialization                               0             0
+   Pre-stage and switch-list writes of a change New set       Old set
+   Final descriptor write of a change           New set       New set
+   Descriptor write after an abort              Active set    Active set
+   Firmware MRW                                 Active set    Active set
+   ===========================================  ============  ================
 
 9. Initialization and frequency change
 =====================================
@@ -620,8 +646,19 @@ instance then runs these steps.
 9. Resume admission. The follower reports done, and the leader acknowledges the
    request with result done.
 
+A target whose tCK is smaller than the current point's is a speed-up, and
+every other target is handled as a slow-down. The old point's tCK, PMIC code and
+clock select are taken at the start of the change and used for any undo.
+
 Go is the commit point. After go no handshake is undone. A follower done that
 arrives after the peer timeout sets DONE_LATE and still completes the change.
+After an abort the leader waits up to TO_PEER for the follower's done and then
+finishes.
+
+A follower starts a change only on a new tag with the command at none. It
+aborts, with cause 9, on abort, on a tag change or when ``peer_req`` falls. Its
+own drain timeout aborts it with cause 5 and reports the cause to the leader by
+never parking.
 
 9.3 Aborts
 ----------
@@ -635,10 +672,15 @@ at the old point, the descriptor register is written with both selects on the
 active set, no switch list is written, and the request is acknowledged with
 result aborted and the cause. A nack or a timeout while undoing is fatal: both
 instances stay in self-refresh with admission stopped and FATAL set until
-reset.
+reset. A fatal change is acknowledged with result aborted and cause 10, sets
+CHG_ABORT and FATAL, clears CHANGE_BUSY and holds firmware MR commands until
+reset. The leader keeps ``peer_req`` high with the command at fatal.
 
 A request while uninitialized, to a follower, or while fatal is acknowledged
-at once with result rejected.
+at once with result rejected and cause 7 (uninitialized), 8 (follower) or 10
+(fatal), checked in the order follower, fatal, uninitialized. If a firmware MR
+command and a change request arrive in the same cycle, the MR command goes
+first.
 
 9.4 Handshakes
 --------------
