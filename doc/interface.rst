@@ -415,7 +415,8 @@ choosing banks with no queued work first, and covers every bank once per round
 of eight. In all-bank mode it issues REFAB. It postpones refresh while traffic
 needs the banks, up to the postpone limit, and pulls refresh in while the
 channel is idle, down to the pull-in limit. At the postpone limit refresh wins
-over every other command.
+over every other command. While a change or a firmware MR command is in
+progress only urgent refresh is issued, apart from the catch-up of a change.
 
 After ``PDCTL.PD_IDLE`` cycles (0 disables) with an empty queue, no read or
 write in flight and no firmware command or change in progress, the channel
@@ -629,7 +630,8 @@ instance then runs these steps.
 1. Stop admission. AWREADY and ARREADY drop. Accepted AWs still take their
    data. A channel in power-down or self-refresh leaves it.
 2. Drain. The queue empties, every read returns and all write data has left for
-   the PHY. Refresh keeps running.
+   the PHY. From the start of the change to its end only urgent refresh is
+   issued, apart from the catch-up of step 3.
 3. Precharge all, then REFAB until the debt is at most POSTPONE - 8.
 4. Pre-stage: the descriptor register with the write select on the inactive
    set, then the target's pre-stage list into the inactive set.
@@ -640,7 +642,8 @@ instance then runs these steps.
    slow-down. A change to the current point skips both. It then sends go or
    abort.
 7. After go: load the target's timing set and delay codes and restart the
-   refresh interval with the debt carried.
+   refresh interval with the debt carried. PDX then waits tCKE and SRX tSR of
+   the new set from the load, besides their gaps from PDE and SRE.
 8. PDX, SRX, the target's switch list and the descriptor register with both
    selects on the new set, then wait tFC.
 9. Resume admission. The follower reports done, and the leader acknowledges the

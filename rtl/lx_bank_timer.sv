@@ -13,6 +13,10 @@ module lx_bank_timer
     input logic rst_n,
     input logic clear,
 
+    // Restart at a given count, unless the count in progress is longer
+    input logic             restart,
+    input logic [CNT_W-1:0] restart_ck,
+
     // Per source: gap <= k, and the count one cycle after a load at phase q
     input logic [NUM_SRC-1:0][      LE_W-1:0]            src_le,
     input logic [NUM_SRC-1:0][NUM_PHASES-1:0][CNT_W-1:0] src_lat,
@@ -69,6 +73,10 @@ module lx_bank_timer
   logic [NUM_PHASES-1:0] now_thr;
   logic [NUM_PHASES-1:0] soon_thr;
   logic [NUM_PHASES-1:0] far_ok;
+  logic [NUM_PHASES-1:0] restart_now;
+  logic [NUM_PHASES-1:0] restart_soon;
+  logic [     CNT_W-1:0] held_count;
+  logic [     CNT_W-1:0] restart_ahead;
   logic [     CNT_W-1:0] true_value;
   logic [     CNT_W-1:0] rest_next;
 
@@ -82,11 +90,23 @@ module lx_bank_timer
       end
       far_ok[p] = (rest <= CNT_W'($unsigned(p + SOON_OFS))) &&
           (!held || held_value <= CNT_W'($unsigned(p + SOON_OFS)));
+      restart_now[p] = !restart || (restart_ck <= CNT_W'($unsigned(p)));
+      restart_soon[p] = !restart || (restart_ck <= CNT_W'($unsigned(p + NOW_OFS)));
     end
   end
 
-  assign true_value = (held && held_value > rest) ? held_value : rest;
-  assign rest_next  = (true_value > PHASE_CK) ? true_value - PHASE_CK : '0;
+  // The restart joins the merge as a count one cycle early, so the longer of
+  // it and the count in progress is kept
+  assign held_count    = held ? held_value : '0;
+  assign restart_ahead = restart ? restart_ck + PHASE_CK : '0;
+
+  always_comb begin
+    if (held_count >= rest && held_count >= restart_ahead) true_value = held_count;
+    else if (rest >= restart_ahead) true_value = rest;
+    else true_value = restart_ahead;
+  end
+
+  assign rest_next = (true_value > PHASE_CK) ? true_value - PHASE_CK : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -99,8 +119,8 @@ module lx_bank_timer
       rest       <= rest_next;
       held       <= load;
       held_value <= load_value;
-      now_ok     <= soon_ok & (~{NUM_PHASES{load}} | now_thr);
-      soon_ok    <= far_ok & (~{NUM_PHASES{load}} | soon_thr);
+      now_ok     <= soon_ok & (~{NUM_PHASES{load}} | now_thr) & restart_now;
+      soon_ok    <= far_ok & (~{NUM_PHASES{load}} | soon_thr) & restart_soon;
     end
   end
 

@@ -277,6 +277,8 @@ module lx_bank_timers
         .clk       (clk),
         .rst_n     (rst_n),
         .clear     (clear),
+        .restart   (1'b0),
+        .restart_ck('0),
         .src_le    ({gap_le[GAP_RFCPB], gap_le[GAP_RPPB]}),
         .src_lat   ({gap_lat[GAP_RFCPB], gap_lat[GAP_RPPB]}),
         .load_sel  ({ld_short.refpb, ld_short.pre} & {2{short_bank[b]}}),
@@ -294,6 +296,8 @@ module lx_bank_timers
         .clk       (clk),
         .rst_n     (rst_n),
         .clear     (clear),
+        .restart   (1'b0),
+        .restart_ck('0),
         .src_le    (gap_le[GAP_RCD]),
         .src_lat   (gap_lat[GAP_RCD]),
         .load_sel  (ld_long.act & long_bank[b]),
@@ -311,6 +315,8 @@ module lx_bank_timers
         .clk       (clk),
         .rst_n     (rst_n),
         .clear     (clear),
+        .restart   (1'b0),
+        .restart_ck('0),
         .src_le    (gap_le[GAP_RAS]),
         .src_lat   (gap_lat[GAP_RAS]),
         .load_sel  (ld_long.act & long_bank[b]),
@@ -328,6 +334,8 @@ module lx_bank_timers
         .clk(clk),
         .rst_n(rst_n),
         .clear(clear),
+        .restart(1'b0),
+        .restart_ck('0),
         .src_le({gap_le[GAP_WRP32], gap_le[GAP_WRP16], gap_le[GAP_RTP32], gap_le[GAP_RTP16]}),
         .src_lat({gap_lat[GAP_WRP32], gap_lat[GAP_WRP16], gap_lat[GAP_RTP32], gap_lat[GAP_RTP16]}),
         .load_sel({ld_long.wr32, ld_long.wr16, ld_long.rd32, ld_long.rd16} & {4{long_bank[b]}}),
@@ -356,6 +364,8 @@ module lx_bank_timers
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear),
+      .restart(1'b0),
+      .restart_ck('0),
       .src_le({
         gap_le[GAP_CCD16],
         gap_le[GAP_WTR32],
@@ -385,6 +395,8 @@ module lx_bank_timers
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear),
+      .restart(1'b0),
+      .restart_ck('0),
       .src_le({
         gap_le[GAP_RTW16],
         gap_le[GAP_CCD32],
@@ -414,6 +426,8 @@ module lx_bank_timers
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
+      .restart   (1'b0),
+      .restart_ck('0),
       .src_le    ({gap_le[GAP_MRR], gap_le[GAP_MRW]}),
       .src_lat   ({gap_lat[GAP_MRR], gap_lat[GAP_MRW]}),
       .load_sel  ({ld_long.mrr, ld_long.mrw}),
@@ -434,6 +448,8 @@ module lx_bank_timers
       .clk       (clk),
       .rst_n     (rst_n),
       .clear     (clear),
+      .restart   (1'b0),
+      .restart_ck('0),
       .src_le    ({gap_le[GAP_XP], gap_le[GAP_RFCAB]}),
       .src_lat   ({gap_lat[GAP_XP], gap_lat[GAP_RFCAB]}),
       .load_sel  ({ld_short.pdx, ld_short.refab}),
@@ -462,6 +478,8 @@ module lx_bank_timers
         .clk       (clk),
         .rst_n     (rst_n),
         .clear     (clear),
+        .restart   (1'b0),
+        .restart_ck('0),
         .src_le    (gap_le[GAP_FAW]),
         .src_lat   (gap_lat[GAP_FAW]),
         .load_sel  (ld_long.act && faw_oldest == FAW_W'($unsigned(k))),
@@ -510,11 +528,23 @@ module lx_bank_timers
       GAP_CKE
   };
 
+  // A clear comes while the channel sits in self-refresh power-down, and it
+  // must not shorten tSR or tCKE. These two counters restart at the new set
+  // instead, and keep the old count when that is longer.
+  localparam logic [NUM_CH-1:0] CH_RESTART = NUM_CH'((1 << CH_SR) | (1 << CH_CKE));
+
   logic [NUM_CH-1:0]                 ch_load;
   logic [NUM_CH-1:0]                 ch_pend;
   logic [NUM_CH-1:0]                 ch_long;
+  logic [NUM_CH-1:0][     CNT_W-1:0] ch_restart_ck;
   logic [NUM_CH-1:0][NUM_PHASES-1:0] ch_ok;
   logic [NUM_CH-1:0]                 ch_rdy;
+
+  always_comb begin
+    ch_restart_ck         = '0;
+    ch_restart_ck[CH_SR]  = CNT_W'(timing.t_sr);
+    ch_restart_ck[CH_CKE] = CNT_W'(timing.t_cke);
+  end
 
   always_comb begin
     ch_load             = '0;
@@ -555,7 +585,9 @@ module lx_bank_timers
     ) u_timer (
         .clk       (clk),
         .rst_n     (rst_n),
-        .clear     (clear),
+        .clear     (clear && !CH_RESTART[k]),
+        .restart   (clear && CH_RESTART[k]),
+        .restart_ck(ch_restart_ck[k]),
         .src_le    (gap_le[CH_GAP[k]]),
         .src_lat   (gap_lat[CH_GAP[k]]),
         .load_sel  (ch_load[k]),

@@ -358,9 +358,13 @@ module lx_refresh
       (debt >= REFAB_COST) && seq.sched_empty && (refr.bank_pending == '0) :
       (debt >= REFPB_COST) && (round_free != '0);
 
+  // Only urgent refresh is raised while the sequencer blocks, so that none
+  // lands inside tFC or between the commands of a change. Catch-up and the
+  // debt limit still get their refresh.
   always_comb begin
     if (in_sr) want = 1'b0;
     else if (seq.ref_catchup) want = urgent_now || catchup_need;
+    else if (seq.pm_block) want = urgent_now;
     else if (in_pd) want = due_now;
     else want = urgent_now || idle_now || spare_refresh;
   end

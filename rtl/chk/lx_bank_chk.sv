@@ -54,10 +54,10 @@ module lx_bank_chk
   longint                  any_refab;
   longint                  any_mrw;
   longint                  any_mrr;
-  longint                  any_sre;
   longint                  any_srx;
-  longint                  any_pde;
   longint                  any_pdx;
+  longint                  srx_due;
+  longint                  pdx_due;
   longint                  ca_free;
   logic                    bank_open      [NUM_BANKS];
   logic    [NUM_BANKS-1:0] refreshed;
@@ -95,11 +95,17 @@ module lx_bank_chk
     any_refab = NEVER;
     any_mrw   = NEVER;
     any_mrr   = NEVER;
-    any_sre   = NEVER;
     any_srx   = NEVER;
-    any_pde   = NEVER;
     any_pdx   = NEVER;
   endtask
+
+  // Earliest exit after a counter clear, which restarts tSR and tCKE at the
+  // new set without shortening the count from the entry
+  function automatic longint exit_due(input longint due, input logic [TIM_W-1:0] value);
+    longint restarted;
+    restarted = 4 * (cycle + 1) + tim(value);
+    return (restarted > due) ? restarted : due;
+  endfunction
 
   // Gap rule: report when t is earlier than from + gap
   function automatic logic early(input longint t, input longint from, input longint gap,
@@ -267,26 +273,32 @@ module lx_bank_chk
               $display("%m: SRE at CK %0d without a refresh of every bank since SRX", t);
               viol_power = 1'b1;
             end
-            any_sre = t;
+            srx_due = t + tim(timing.t_sr);
             power   = PWR_SR;
           end
         endcase
       end
 
       CMD_SRX: begin
-        viol_timing |= early(t, any_sre, tim(timing.t_sr), "SRE to SRX (tSR)");
+        if (t < srx_due) begin
+          $display("%m: SRE to SRX (tSR) broken at CK %0d, allowed from CK %0d", t, srx_due);
+          viol_timing = 1'b1;
+        end
         any_srx   = t;
         refreshed = '0;
         power     = PWR_ACTIVE;
       end
 
       CMD_PDE: begin
-        any_pde = t;
+        pdx_due = t + tim(timing.t_cke);
         power   = (power == PWR_SR) ? PWR_SRPD : PWR_PD;
       end
 
       CMD_PDX: begin
-        viol_timing |= early(t, any_pde, tim(timing.t_cke), "PDE to PDX (tCKE)");
+        if (t < pdx_due) begin
+          $display("%m: PDE to PDX (tCKE) broken at CK %0d, allowed from CK %0d", t, pdx_due);
+          viol_timing = 1'b1;
+        end
         any_pdx = t;
         power   = (power == PWR_SRPD) ? PWR_SR : PWR_ACTIVE;
       end
@@ -313,11 +325,20 @@ module lx_bank_chk
       refreshed = '1;
       for (int b = 0; b < NUM_BANKS; b++) bank_open[b] = 1'b0;
       forget_times();
+      srx_due = NEVER;
+      pdx_due = NEVER;
     end else begin
-      if (counters_clear) forget_times();
       for (int p = 0; p < NUM_PHASES; p++) begin
         if (slot[p].cmd != CMD_NOP) check_command(slot[p], 4 * cycle + longint'(p));
       end
+
+      // Counter clear, after this cycle's commands
+      if (counters_clear) begin
+        forget_times();
+        srx_due = exit_due(srx_due, timing.t_sr);
+        pdx_due = exit_due(pdx_due, timing.t_cke);
+      end
+
       if (pwr_state != power) viol_state_out = 1'b1;
       for (int b = 0; b < NUM_BANKS; b++) if (open_valid[b] != bank_open[b]) viol_state_out = 1'b1;
       if (viol_state_out)

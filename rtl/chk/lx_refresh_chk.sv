@@ -48,6 +48,8 @@ module lx_refresh_chk
   // Refresh since self-refresh exit and per-bank round
   // ---------------------------------------------------------------------------
   logic                 was_sr_q;
+  logic                 req_q;
+  logic                 blocked_q;
   logic                 srx_refab_q;
   logic [NUM_BANKS-1:0] srx_banks_q;
   logic [NUM_BANKS-1:0] round_q;
@@ -58,11 +60,15 @@ module lx_refresh_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       was_sr_q    <= 1'b0;
+      req_q       <= 1'b0;
+      blocked_q   <= 1'b0;
       srx_refab_q <= 1'b0;
       srx_banks_q <= '0;
       round_q     <= '0;
     end else begin
-      was_sr_q <= in_sr;
+      was_sr_q  <= in_sr;
+      req_q     <= ref_req;
+      blocked_q <= pm_block && !ref_catchup;
 
       if (was_sr_q && !in_sr) begin
         srx_refab_q <= 1'b0;
@@ -141,6 +147,11 @@ module lx_refresh_chk
   a_blocked :
   assert property (@(posedge clk) disable iff (!rst_n) pm_block |-> !pd_req && !sr_req)
   else $error("idle power-state request while blocked");
+
+  a_blocked_urgent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_req && !req_q && blocked_q |-> ref_urgent)
+  else $error("non-urgent refresh raised while blocked");
 
   a_power_idle :
   assert property (@(posedge clk) disable iff (!rst_n) pd_req || sr_req |-> channel_idle)

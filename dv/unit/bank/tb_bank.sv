@@ -142,6 +142,33 @@ module tb_bank;
     return t;
   endfunction
 
+  // Sets for a clear in self-refresh power-down. The base set has long tCKE
+  // and tSR, the slower point short ones and the faster point longer ones.
+  function automatic lx_timing_t timing_park_base();
+    lx_timing_t t;
+    t       = timing_a();
+    t.t_cke = 36;
+    t.t_sr  = 72;
+    return t;
+  endfunction
+
+  function automatic lx_timing_t timing_park_slow();
+    lx_timing_t t;
+    t       = timing_a();
+    t.t_cke = 4;
+    t.t_sr  = 6;
+    t.t_xp  = 5;
+    return t;
+  endfunction
+
+  function automatic lx_timing_t timing_park_fast();
+    lx_timing_t t;
+    t       = timing_b();
+    t.t_cke = 56;
+    t.t_sr  = 120;
+    return t;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Test controls, set by the phase sequencer
   // ---------------------------------------------------------------------------
@@ -370,6 +397,12 @@ module tb_bank;
   bit      [NUM_BANKS-1:0] m_refreshed;
   lx_pwr_e                 m_pwr;
   longint                  m_ca_free;
+  longint                  m_srx_due;
+  longint                  m_pdx_due;
+  longint                  m_pde_cycle;
+  longint                  m_clear_cycle;
+  longint                  m_pdx_time;
+  longint                  m_srx_time;
   longint                  history_span;
 
   // Expectations from the last cycle's acknowledges
@@ -452,8 +485,6 @@ module tb_bank;
         if (c == CMD_ACT && b != p.bank) g = gap_max(g, tv(cur_timing.t_rrd));
         if (c == CMD_REFPB) g = gap_max(g, tv(cur_timing.t_pbr2pbr));
       end
-      CMD_SRE: if (c == CMD_SRX) g = gap_max(g, tv(cur_timing.t_sr));
-      CMD_PDE: if (c == CMD_PDX) g = gap_max(g, tv(cur_timing.t_cke));
       default: ;
     endcase
     return g;
@@ -502,6 +533,12 @@ module tb_bank;
     if (c.cmd == CMD_SRE && m_refreshed != '1)
       fail("SRE without a refresh of every bank since SRX");
 
+    // Power-state exits, which a counter clear may push out
+    if (c.cmd == CMD_SRX && t < m_srx_due)
+      fail($sformatf("SRX at CK %0d, tSR allows it from CK %0d", t, m_srx_due));
+    if (c.cmd == CMD_PDX && t < m_pdx_due)
+      fail($sformatf("PDX at CK %0d, tCKE allows it from CK %0d", t, m_pdx_due));
+
     // Every earlier command still in reach
     foreach (history[i]) begin
       longint g;
@@ -544,17 +581,38 @@ module tb_bank;
       CMD_PREA:  for (int k = 0; k < NUM_BANKS; k++) m_open[k] = 1'b0;
       CMD_REFPB: m_refreshed[b] = 1'b1;
       CMD_REFAB: m_refreshed = '1;
-      CMD_SRE:   m_pwr = PWR_SR;
+      CMD_SRE: begin
+        m_pwr     = PWR_SR;
+        m_srx_due = t + tv(cur_timing.t_sr);
+      end
       CMD_SRX: begin
         m_pwr       = PWR_ACTIVE;
         m_refreshed = '0;
+        m_srx_time  = t;
       end
-      CMD_PDE:   m_pwr = (m_pwr == PWR_SR) ? PWR_SRPD : PWR_PD;
-      CMD_PDX:   m_pwr = (m_pwr == PWR_SRPD) ? PWR_SR : PWR_ACTIVE;
+      CMD_PDE: begin
+        m_pwr       = (m_pwr == PWR_SR) ? PWR_SRPD : PWR_PD;
+        m_pdx_due   = t + tv(cur_timing.t_cke);
+        m_pde_cycle = cycle;
+      end
+      CMD_PDX: begin
+        m_pwr      = (m_pwr == PWR_SRPD) ? PWR_SR : PWR_ACTIVE;
+        m_pdx_time = t;
+      end
       default:   ;
     endcase
 
     history.push_back('{t, c.cmd, b, c.bl32, c.masked});
+  endtask
+
+  // A counter clear forgets every earlier command, but tSR and tCKE count
+  // again in full with the new set from the end of the clear cycle, and the
+  // count from the entry with the old set still holds
+  task automatic model_clear();
+    history.delete();
+    m_srx_due     = gap_max(m_srx_due, 4 * (cycle + 1) + tv(cur_timing.t_sr));
+    m_pdx_due     = gap_max(m_pdx_due, 4 * (cycle + 1) + tv(cur_timing.t_cke));
+    m_clear_cycle = cycle;
   endtask
 
   // Commands presented in this cycle, in CK order
@@ -768,8 +826,9 @@ module tb_bank;
     bit [MR_W-1:0] data;
   } seq_item_t;
 
-  seq_item_t seq_list      [$];
+  seq_item_t seq_list         [$];
   int        seq_gap;
+  bit        seq_back_to_back;
   int        seq_withdrawn;
 
   task automatic push_seq(input lx_cmd_e c);
@@ -806,6 +865,7 @@ module tb_bank;
       seq.cmd_mr_data <= seq_list[0].data;
       void'(seq_list.pop_front());
       seq_gap = $urandom_range(3);
+      if (seq_back_to_back) seq_gap = 0;
     end
   endtask
 
@@ -840,6 +900,12 @@ module tb_bank;
     m_pwr          = PWR_PD;
     m_refreshed    = '1;
     m_ca_free      = -1000;
+    m_srx_due      = -1000;
+    m_pdx_due      = -1000;
+    m_pde_cycle    = -1;
+    m_clear_cycle  = -1;
+    m_pdx_time     = -1;
+    m_srx_time     = -1;
     expect_col     = 0;
     expect_seq     = 0;
     expect_ref     = 0;
@@ -878,6 +944,7 @@ module tb_bank;
       seq_acked = seq.cmd_ack;
       ref_acked = refr.ref_ack;
       check_slots();
+      if (seq.counters_clear) model_clear();
       check_state_outputs();
       rank_stage();
       take_acks();
@@ -1020,7 +1087,6 @@ module tb_bank;
     wait_cycles(3);
     seq.counters_clear = 1'b1;
     apply_timing(next);
-    history.delete();
     wait_cycles(1);
     seq.counters_clear = 1'b0;
     wait_cycles(8);
@@ -1090,6 +1156,47 @@ module tb_bank;
     refr.wake_req = 1'b0;
     refresh_on    = 1;
     traffic_on    = was_on;
+  endtask
+
+  // A change to the current point loads the set right after PDE, with no
+  // handshake in between. PDX is already waiting at the clear, and SRX
+  // follows it with no gap.
+  task automatic clear_in_park(input lx_timing_t next, input string name);
+    int n;
+    drain();
+    refresh_on = 0;
+    wait_refresh_done();
+    seq_back_to_back = 1;
+    push_seq(CMD_PREA);
+    push_seq(CMD_REFAB);
+    push_seq(CMD_SRE);
+    push_seq(CMD_PDE);
+    push_seq(CMD_PDX);
+    push_seq(CMD_SRX);
+
+    n = 0;
+    while (m_pwr != PWR_SRPD && n < REQ_TIMEOUT) begin
+      @(negedge clk);
+      n++;
+    end
+    if (m_pwr != PWR_SRPD) fail("self-refresh power-down not reached");
+    seq.counters_clear = 1'b1;
+    apply_timing(next);
+    wait_cycles(1);
+    seq.counters_clear = 1'b0;
+    if (m_clear_cycle != m_pde_cycle + 1) fail("clear did not come one cycle after PDE");
+
+    wait_until_idle_seq();
+    n = 0;
+    while (m_pwr != PWR_ACTIVE && n < REQ_TIMEOUT) begin
+      @(negedge clk);
+      n++;
+    end
+    seq_back_to_back = 0;
+    $display("  %s set: PDE cycle %0d, clear cycle %0d, PDX CK %0d (due %0d), SRX CK %0d (due %0d)",
+             name, m_pde_cycle, m_clear_cycle, m_pdx_time, m_pdx_due, m_srx_time, m_srx_due);
+    if (m_pdx_time < 4 * m_clear_cycle || m_srx_time < m_pdx_time)
+      fail("PDX and SRX did not follow the clear");
   endtask
 
   task automatic measure_window(input int warmup, input int length);
@@ -1260,6 +1367,26 @@ module tb_bank;
     drain();
   endtask
 
+  task automatic phase_clear_in_park();
+    $display("phase: counter clear one cycle after PDE, then PDX and SRX at once");
+    set_mixed();
+    cfg.gcfg.page_idle = 16'd24;
+    for (int k = 0; k < 2; k++) begin
+      do_reset(timing_park_base());
+      traffic_on = 1;
+      refresh_on = 1;
+      wait_cycles(400);
+      if (k == 0) clear_in_park(timing_park_slow(), "slower");
+      else clear_in_park(timing_park_fast(), "faster");
+      traffic_on = 1;
+      refresh_on = 1;
+      wait_cycles(400);
+      drain();
+      refresh_on = 0;
+      wait_refresh_done();
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1285,6 +1412,7 @@ module tb_bank;
     refr.pd_req        = 1'b0;
     refr.sr_req        = 1'b0;
     refr.wake_req      = 1'b0;
+    seq_back_to_back   = 0;
     set_mixed();
 
     phase_mixed();
@@ -1292,6 +1420,7 @@ module tb_bank;
     phase_random_reads();
     phase_sequential(1);
     phase_sequential(NUM_BANKS);
+    phase_clear_in_park();
 
     $display("commands: ACT %0d RD %0d WR %0d PRE %0d PREA %0d REFPB %0d REFAB %0d MRW %0d MRR %0d",
              n_cmd[CMD_ACT], n_cmd[CMD_RD], n_cmd[CMD_WR], n_cmd[CMD_PRE], n_cmd[CMD_PREA],

@@ -485,6 +485,8 @@ module tb_refresh;
   logic        [7:0] open_q;
   logic        [7:0] round_q;
   bit                catchup_q;
+  bit                pm_block_q;
+  int unsigned       count_blocked;
   int unsigned       count_pullin;
   int unsigned       count_urgent;
   bit                pd_req_q;
@@ -528,6 +530,7 @@ module tb_refresh;
       catchup_idle    <= 0;
       ref_req_q       <= 1'b0;
       catchup_q       <= 1'b0;
+      pm_block_q      <= 1'b0;
     end else begin : model
       int next_debt;
       next_debt = debt;
@@ -647,6 +650,13 @@ module tb_refresh;
       catchup_q <= seq.ref_catchup;
       if (catchup_q && refr.ref_req && !ref_req_q && !refr.ref_all)
         fail("catch-up refresh is not REFAB");
+
+      // Only urgent refresh is raised while the sequencer blocks, catch-up aside
+      pm_block_q <= seq.pm_block;
+      if (refr.ref_req && !ref_req_q && pm_block_q && !catchup_q) begin
+        if (!refr.ref_urgent) fail("non-urgent refresh raised while the sequencer blocks");
+        else count_blocked++;
+      end
       if (sequence_state == SQ_CHG_CATCHUP && catchup_wait == 0 && !refab_since_srx
           && banks_since_srx != 8'hff)
         count_catchup_rule++;
@@ -698,6 +708,7 @@ module tb_refresh;
     count_catchup_rule = 0;
     count_pullin       = 0;
     count_urgent       = 0;
+    count_blocked      = 0;
     cfg.timing         = '0;
     cfg.gcfg           = '0;
     rst_n              = 1'b0;
@@ -725,9 +736,10 @@ module tb_refresh;
              count_sr, count_wake_traffic, count_wake_refresh);
     $display("catch-ups %0d, of which %0d started with no refresh since exit", count_catchup,
              count_catchup_rule);
+    $display("urgent refresh raised while the sequencer blocks %0d", count_blocked);
     if (count_rounds == 0 || count_pd == 0 || count_sr == 0 || count_wake_traffic == 0
         || count_wake_refresh == 0 || count_catchup == 0 || count_catchup_rule == 0
-        || count_pullin == 0 || count_urgent == 0)
+        || count_pullin == 0 || count_urgent == 0 || count_blocked == 0)
       fail("a scenario was never reached");
 
     if (errors != 0) $fatal(1, "%0d errors", errors);
