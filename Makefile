@@ -55,6 +55,9 @@ unit-%:
 -include model/model.mk
 -include syn/syn.mk
 
+mutants:
+	MUTANT_JOBS=$$(( $$(nproc) / 2 )) dv/mutants/run.sh dv/mutants/mutants.tsv $(BUILD)/mutants
+
 format:
 	verible-verilog-format --flagfile=.verible-format.flags --inplace \
 	  $(shell find rtl dv formal -name '*.sv')

@@ -1,0 +1,59 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : apply each mutant to a copy and run its test
+# =============================================================================
+# Usage: run.sh TABLE BUILD_DIR [ID ...]
+# A mutant is killed when its test fails or its watchdog fires. A mutant that
+# does not build, or whose line no longer holds the old text, is an error.
+set -uo pipefail
+table=$1
+work=$2
+shift 2
+mkdir -p "$work"
+summary="$work/summary.tsv"
+: > "$summary"
+
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 test=$7
+  local copy="$work/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r Makefile rtl dv formal syn .verible-format.flags "$copy"/ 2>/dev/null
+  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY' || { echo -e "$id\terror\tline changed"; return; }
+import sys
+path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+if lines[number - 1].strip() != old:
+    sys.exit(1)
+indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+lines[number - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  if make -C "$copy" "$test" BUILD=build JOBS=2 > "$copy/run.log" 2>&1; then
+    echo -e "$id\tsurvived\t$test"
+  elif grep -q "Vtb" "$copy/run.log" && [ -x "$copy/build/unit/${test#unit-}/Vtb" ]; then
+    echo -e "$id\tkilled\t$test"
+  else
+    echo -e "$id\terror\tbuild failed"
+  fi
+}
+
+# Up to MUTANT_JOBS mutants at a time
+jobs_max=${MUTANT_JOBS:-4}
+while IFS=$'\t' read -r id unit file line kind old new test; do
+  if [ "$#" -gt 0 ] && [[ ! " $* " =~ " $id " ]]; then
+    continue
+  fi
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
+    wait -n
+  done
+  run_one "$id" "$unit" "$file" "$line" "$old" "$new" "$test" > "$work/$id.result" &
+done < <(tail -n +2 "$table")
+wait
+cat "$work"/M*.result | sort > "$summary"
+cat "$summary"
+
+killed=$(grep -c $'\tkilled' "$summary" || true)
+total=$(wc -l < "$summary")
+echo "$killed passed, $((total - killed)) failed"
+[ "$killed" -eq "$total" ]
