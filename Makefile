@@ -21,7 +21,7 @@ UNITS        := $(notdir $(wildcard dv/unit/*))
 all: lint elab test
 
 # The test command of the README, run by CI
-ci: lint elab test formal
+ci: lint elab test formal mutants
 
 # -----------------------------------------------------------------------------
 # Lint and elaboration
@@ -44,7 +44,7 @@ unit: $(addprefix unit-,$(UNITS))
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
 	$(VERILATOR) $(VFLAGS) -f $(SIM_F) -f dv/unit/$*/tb.f --top-module tb_$* \
-	  -Mdir $(BUILD)/unit/$* -o Vtb > $(BUILD)/unit/$*/build.log 2>&1 || \
+	  -CFLAGS -I$(CURDIR)/sw -Mdir $(BUILD)/unit/$* -o Vtb > $(BUILD)/unit/$*/build.log 2>&1 || \
 	  { tail -30 $(BUILD)/unit/$*/build.log; exit 1; }
 	$(BUILD)/unit/$*/Vtb +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	  | tee $(BUILD)/unit/$*/run.log | tail -5

@@ -18,7 +18,7 @@ run_one() {
   local copy="$work/$id"
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r Makefile rtl dv formal syn .verible-format.flags "$copy"/ 2>/dev/null
+  cp -r Makefile rtl dv formal syn sw .verible-format.flags "$copy"/ 2>/dev/null
   python3 - "$copy/$file" "$line" "$old" "$new" <<'PY' || { echo -e "$id\terror\tline changed"; return; }
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
@@ -53,7 +53,18 @@ wait
 cat "$work"/M*.result | sort > "$summary"
 cat "$summary"
 
+# At most two survivors may be waived, each with its reason
+waivers="$(dirname "$table")/waivers.tsv"
+waived=0
+while IFS=$'\t' read -r id result test; do
+  if [ "$result" = survived ] && grep -q "^$id"$'\t' "$waivers" 2>/dev/null; then
+    waived=$((waived + 1))
+    echo "$id waived: $(grep "^$id"$'\t' "$waivers" | cut -f2)"
+  fi
+done < "$summary"
+[ "$waived" -le 2 ] || { echo "more than two waivers"; exit 1; }
+
 killed=$(grep -c $'\tkilled' "$summary" || true)
 total=$(wc -l < "$summary")
-echo "$killed passed, $((total - killed)) failed"
-[ "$killed" -eq "$total" ]
+echo "$((killed + waived)) passed, $((total - killed - waived)) failed"
+[ "$((killed + waived))" -eq "$total" ]

@@ -2,7 +2,7 @@
 /* regs_dpi.c : register header values for the header test                    */
 /* ========================================================================== */
 
-#include "../../../sw/lx_dmc_regs.h"
+#include "lx_dmc_regs.h"
 
 #ifdef __cplusplus
 extern "C" {
