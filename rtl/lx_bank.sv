@@ -29,7 +29,6 @@ module lx_bank
   logic                    wake_active;
   logic                    seq_close;
   logic    [NUM_BANKS-1:0] ref_target;
-  logic    [NUM_BANKS-1:0] ref_hold;
   lx_pwr_e                 pwr;
 
   assign ref_active = refr.ref_req && seq.ref_enable;
@@ -44,11 +43,6 @@ module lx_bank
     for (int b = 0; b < NUM_BANKS; b++) begin
       ref_target[b] = ref_active && (refr.ref_all || refr.ref_bank == BANK_W'($unsigned(b)));
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) ref_hold <= '0;
-    else ref_hold <= ref_target;
   end
 
   // ---------------------------------------------------------------------------
@@ -218,6 +212,7 @@ module lx_bank
   // Choice
   // ---------------------------------------------------------------------------
   logic    [NUM_BANKS-1:0][QIDX_W-1:0] bank_qidx_q;
+  logic    [NUM_BANKS-1:0]             cand_live;
   lx_cmd_t                             chan_long_q;
   lx_cmd_e                             chan_short_cmd_q;
   logic    [         15:0]             chan_short_hot_q;
@@ -286,11 +281,20 @@ module lx_bank
   logic              col_valid;
   logic [QIDX_W-1:0] col_qidx;
 
+  // A column command issues only while its entry is still the bank's
+  // candidate, because the scheduler retires exactly the presented entry.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      cand_live[b] = cand.cand_valid[b] && (cand.best[b].qidx == bank_qidx_q[b]);
+    end
+  end
+
   lx_bank_issue u_issue (
       .clk               (clk),
       .rst_n             (rst_n),
       .bank_cmd_q        (bank_cmd_q),
       .bank_qidx_q       (bank_qidx_q),
+      .cand_live         (cand_live),
       .long_win_q        (long_win_q),
       .short_win_q       (short_win_q),
       .chan_long_q       (chan_long_q),
@@ -362,6 +366,5 @@ module lx_bank
   assign cand.open_row     = open_row;
   assign cand.issue_valid  = col_valid;
   assign cand.issue_qidx   = col_qidx;
-  assign cand.ref_hold     = ref_hold;
 
 endmodule

@@ -11,6 +11,7 @@ module lx_bank_issue
     // Choice from the last cycle
     input lx_cmd_t [NUM_BANKS-1:0]             bank_cmd_q,
     input logic    [NUM_BANKS-1:0][QIDX_W-1:0] bank_qidx_q,
+    input logic    [NUM_BANKS-1:0]             cand_live,
     input logic    [  NUM_BANKS:0]             long_win_q,
     input logic    [  NUM_BANKS:0]             short_win_q,
     input lx_cmd_t                             chan_long_q,
@@ -172,7 +173,8 @@ module lx_bank_issue
   always_comb begin
     long_state_ok = long_win_q[CHAN] && all_closed && chan_long_live;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (long_win_q[b]) long_state_ok = long_is_act ? !open[b] : open[b];
+      if (long_win_q[b])
+        long_state_ok = long_is_act ? !open[b] : open[b] && (!long_is_col || cand_live[b]);
     end
   end
 

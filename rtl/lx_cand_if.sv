@@ -10,26 +10,22 @@ interface lx_cand_if;
   lx_cand_t [NUM_BANKS-1:0]                best;
   logic     [NUM_BANKS-1:0]                row_hit_pending;
   logic     [NUM_BANKS-1:0]                bank_pending;
-  logic                                    queue_empty;
 
   // Bank machines to scheduler
   logic     [NUM_BANKS-1:0]                open_valid;
   logic     [NUM_BANKS-1:0][ROW_MAX_W-1:0] open_row;
   logic                                    issue_valid;
   logic     [   QIDX_W-1:0]                issue_qidx;
-  logic     [NUM_BANKS-1:0]                ref_hold;
 
   modport sched(
       output cand_valid,
       output best,
       output row_hit_pending,
       output bank_pending,
-      output queue_empty,
       input open_valid,
       input open_row,
       input issue_valid,
-      input issue_qidx,
-      input ref_hold
+      input issue_qidx
   );
 
   modport bank(
@@ -37,11 +33,9 @@ interface lx_cand_if;
       input best,
       input row_hit_pending,
       input bank_pending,
-      input queue_empty,
       output open_valid,
       output open_row,
       output issue_valid,
-      output issue_qidx,
-      output ref_hold
+      output issue_qidx
   );
 endinterface

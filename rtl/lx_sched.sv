@@ -238,7 +238,6 @@ module lx_sched
   assign cand.best            = best;
   assign cand.row_hit_pending = row_hit_pending;
   assign cand.bank_pending    = bank_pending;
-  assign cand.queue_empty     = queue_empty;
   assign seq.sched_empty      = queue_empty && !(|cand_valid);
 
 endmodule

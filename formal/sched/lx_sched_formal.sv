@@ -27,8 +27,7 @@ module lx_sched_formal
     input logic [NUM_BANKS-1:0]                open_valid,
     input logic [NUM_BANKS-1:0][ROW_MAX_W-1:0] open_row,
     input logic                                issue_valid,
-    input logic [   QIDX_W-1:0]                issue_qidx,
-    input logic [NUM_BANKS-1:0]                ref_hold
+    input logic [   QIDX_W-1:0]                issue_qidx
 );
 
   // ---------------------------------------------------------------------------
@@ -72,7 +71,6 @@ module lx_sched_formal
   assign cand.open_row    = open_row;
   assign cand.issue_valid = issue_valid;
   assign cand.issue_qidx  = issue_qidx;
-  assign cand.ref_hold    = ref_hold;
 
   lx_sched #(
       .DEPTH(DEPTH),

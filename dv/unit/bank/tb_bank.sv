@@ -377,7 +377,6 @@ module tb_bank;
     end
     cand.row_hit_pending <= hit_pending;
     cand.bank_pending    <= pending;
-    cand.queue_empty     <= pending == '0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -924,7 +923,6 @@ module tb_bank;
     cand.best            <= '0;
     cand.row_hit_pending <= '0;
     cand.bank_pending    <= '0;
-    cand.queue_empty     <= 1'b1;
     seq.cmd_req          <= 1'b0;
     seq.cmd              <= CMD_NOP;
     seq.cmd_mr_addr      <= '0;

@@ -230,7 +230,6 @@ module tb_sched;
   assign cand.open_row    = open_row;
   assign cand.issue_valid = issue_valid;
   assign cand.issue_qidx  = issue_qidx;
-  assign cand.ref_hold    = hold;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
