@@ -23,8 +23,11 @@ run_one() {
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
-if lines[number - 1].strip() != old:
+# A line moved by later edits is found again by its text, nearest first
+matches = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
+if not matches:
     sys.exit(1)
+number = min(matches, key=lambda found: abs(found - number))
 indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
