@@ -405,7 +405,10 @@ testbench measures them only through the bounds stated.
   closes on idle), or early when the bank's best candidate misses and no queued
   entry hits the open row.
 * Every queued chunk issues within a bound set by the age cap, the queue depth
-  and the refresh and change activity.
+  and the refresh and change activity, while no port is urgent. A port held
+  urgent can delay the other ports without bound, and a port whose urgency
+  changes every cycle can stall a bank whose candidates alternate with it.
+* Row hit is not a rank key between entries over the age cap.
 
 6. Refresh and power states
 ===========================

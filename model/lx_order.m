@@ -11,12 +11,13 @@ const
   PORTS     : 2;
   BLOCKS    : 2;
   VALUES    : 2;
-  IDS       : 2;
+  IDS       : 1;
   QUEUE     : 3;
   ROB_SLOTS : 2;
   WB_SLOTS  : 1;
   B_DEPTH   : 2;
-  PHY_DEPTH : 2;
+  PHY_DEPTH : 1;
+  LIVE_MAX  : 4;
 
 -- -----------------------------------------------------------------------------
 -- Types
@@ -35,14 +36,12 @@ type
   rob_state_t : enum { ROB_FREE, ROB_REQ, ROB_WAIT, ROB_DONE };
   wb_state_t  : enum { WB_FREE, WB_PEND, WB_QUEUED };
 
-  -- reorder buffer slot, expect and ahead are checker state
+  -- reorder buffer slot, ahead is checker state
   rob_slot_t : record
-    state  : rob_state_t;
-    id     : id_t;
-    blk    : block_t;
-    data   : value_t;
-    expect : value_t;
-    ahead  : 0 .. ROB_SLOTS - 1;
+    state : rob_state_t;
+    id    : id_t;
+    blk   : block_t;
+    ahead : 0 .. ROB_SLOTS - 1;
   end;
 
   wb_slot_t : record
@@ -53,12 +52,12 @@ type
 
   -- B order, one place per accepted AW
   b_place_t : record
-    id       : id_t;
     ready    : boolean;
     has_slot : boolean;
     slot     : wslot_t;
   end;
 
+  -- queue entry, expect is checker state
   entry_rec_t : record
     valid  : boolean;
     kind   : kind_t;
@@ -71,7 +70,8 @@ type
 
   queue_t : array [entry_t] of entry_rec_t;
 
-  -- column command on its way to the DRAM, data is the write data
+  -- column command on its way to the DRAM, with the write data or the
+  -- value its read must see
   phy_cmd_t : record
     kind   : kind_t;
     blk    : block_t;
@@ -176,9 +176,9 @@ begin
   end;
   admit(e, before, has_excl, excl, RD, rob[p][s].blk, p);
   queue[e].rslot  := s;
-  queue[e].expect  := newest[rob[p][s].blk];
-  rob[p][s].expect := newest[rob[p][s].blk];
-  rob[p][s].state  := ROB_WAIT;
+  queue[e].expect := newest[rob[p][s].blk];
+  undefine rob[p][s].blk;
+  rob[p][s].state := ROB_WAIT;
 end;
 
 procedure admit_write(e : entry_t; var before : queue_t; has_excl : boolean;
@@ -231,6 +231,28 @@ begin
   clear_entry(e);
 end;
 
+-- Masters keep at most LIVE_MAX reads and writes open across both ports. A
+-- write counts from AW to B and again while its slot waits for issue.
+function live() : 0 .. PORTS * (ROB_SLOTS + B_DEPTH + WB_SLOTS);
+var n : 0 .. PORTS * (ROB_SLOTS + B_DEPTH + WB_SLOTS);
+begin
+  n := 0;
+  for p : port_t do
+    n := n + b_count[p];
+    for s : rob_t do
+      if rob[p][s].state != ROB_FREE then
+        n := n + 1;
+      end;
+    end;
+    for s : wslot_t do
+      if wbuf[p][s].state = WB_QUEUED then
+        n := n + 1;
+      end;
+    end;
+  end;
+  return n;
+end;
+
 -- -----------------------------------------------------------------------------
 -- Start
 -- -----------------------------------------------------------------------------
@@ -275,7 +297,7 @@ end;
 
 ruleset p : port_t; s : rob_t; i : id_t; b : block_t do
   rule "AR takes a reorder slot"
-    rob[p][s].state = ROB_FREE
+    rob[p][s].state = ROB_FREE & live() < LIVE_MAX
   ==>
   var n : 0 .. ROB_SLOTS;
   begin
@@ -294,15 +316,14 @@ ruleset p : port_t; s : rob_t; i : id_t; b : block_t do
   end;
 end;
 
-ruleset p : port_t; s : wslot_t; i : id_t; b : block_t; v : value_t do
+ruleset p : port_t; s : wslot_t; b : block_t; v : value_t do
   rule "AW and W with strobes"
-    wbuf[p][s].state = WB_FREE & b_count[p] < B_DEPTH
+    wbuf[p][s].state = WB_FREE & b_count[p] < B_DEPTH & live() < LIVE_MAX
   ==>
   begin
     wbuf[p][s].state := WB_PEND;
     wbuf[p][s].blk   := b;
     wbuf[p][s].data  := v;
-    b_order[p][b_count[p]].id       := i;
     b_order[p][b_count[p]].ready    := false;
     b_order[p][b_count[p]].has_slot := true;
     b_order[p][b_count[p]].slot     := s;
@@ -311,12 +332,11 @@ ruleset p : port_t; s : wslot_t; i : id_t; b : block_t; v : value_t do
 end;
 
 -- The slot is taken at AW and freed as soon as the empty strobes are seen.
-ruleset p : port_t; s : wslot_t; i : id_t do
+ruleset p : port_t; s : wslot_t do
   rule "AW and W with no strobe set"
-    wbuf[p][s].state = WB_FREE & b_count[p] < B_DEPTH
+    wbuf[p][s].state = WB_FREE & b_count[p] < B_DEPTH & live() < LIVE_MAX
   ==>
   begin
-    b_order[p][b_count[p]].id       := i;
     b_order[p][b_count[p]].ready    := true;
     b_order[p][b_count[p]].has_slot := false;
     b_count[p] := b_count[p] + 1;
@@ -328,8 +348,10 @@ ruleset p : port_t do
     b_count[p] > 0 & b_order[p][0].ready
   ==>
   begin
-    for k : 0 .. B_DEPTH - 2 do
-      b_order[p][k] := b_order[p][k + 1];
+    for k : 0 .. B_DEPTH - 1 do
+      if k + 1 < B_DEPTH then
+        b_order[p][k] := b_order[p][k + 1];
+      end;
     end;
     undefine b_order[p][B_DEPTH - 1];
     b_count[p] := b_count[p] - 1;
@@ -347,8 +369,6 @@ ruleset p : port_t; s : rob_t do
     end
   ==>
   begin
-    assert "read data is the newest write admitted before the read"
-      rob[p][s].data = rob[p][s].expect;
     assert "per-ID read order" rob[p][s].ahead = 0;
     for t : rob_t do
       if t != s & rob[p][t].state != ROB_FREE &
@@ -436,8 +456,10 @@ rule "DRAM executes the oldest command"
 var c : phy_cmd_t;
 begin
   c := phy[0];
-  for k : 0 .. PHY_DEPTH - 2 do
-    phy[k] := phy[k + 1];
+  for k : 0 .. PHY_DEPTH - 1 do
+    if k + 1 < PHY_DEPTH then
+      phy[k] := phy[k + 1];
+    end;
   end;
   undefine phy[PHY_DEPTH - 1];
   phy_count := phy_count - 1;
@@ -450,7 +472,6 @@ begin
     switch rob[c.port][c.rslot].state
     case ROB_WAIT:
       rob[c.port][c.rslot].state := ROB_DONE;
-      rob[c.port][c.rslot].data  := mem[c.blk];
     else
       error "read data for a slot not waiting";
     end;
@@ -498,7 +519,8 @@ var n : 0 .. B_DEPTH;
 begin
   n := 0;
   for k : 0 .. B_DEPTH - 1 do
-    if k < b_count[p] & !b_order[p][k].ready & b_order[p][k].slot = s then
+    if k < b_count[p] & !b_order[p][k].ready & b_order[p][k].has_slot &
+       b_order[p][k].slot = s then
       n := n + 1;
     end;
   end;

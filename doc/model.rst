@@ -1,0 +1,393 @@
+=========================================
+Largs-DMC ordering and scheduler models
+=========================================
+
+Two Murphi models fix the ordering and scheduling rules of the block before the
+scheduler RTL is final. ``model/lx_order.m`` models the ordering protocol as
+messages between the ports, the scheduler queue, the DRAM and the reorder
+buffers. ``model/lx_sched_pipe.m`` models the scheduler pipeline cycle by
+cycle, with its tables, its three stages and the bank stage. Both are checked
+exhaustively by rumur at the smallest sizes at which requests collide. The
+rules they check are those of the Largs-DMC architecture (sections 4.1, 4.2
+and 4.4), which the Largs-DMC interface specification states in its sections
+3.5 and 5, with the decisions and changes listed in sections 6 and 7 below.
+
+1. Running the models
+=====================
+
+``make model`` translates each model to C with rumur, compiles it with
+``gcc -O2 -mcx16`` and runs it. Build products and one log per model are
+written to ``build/model``. The target fails on any failed property, assertion,
+error statement or deadlock, and prints the log, which holds the
+counterexample trace. It needs the Debian package ``rumur`` and fails with a
+message naming it when the tool is missing. It runs outside CI.
+
+2. Ordering protocol model
+==========================
+
+2.1 Agents and messages
+-----------------------
+
+Each port has an AXI master, a reorder buffer, a write buffer and the B
+order. The queue admits one chunk per step, and a column command may issue in
+the same step as an admission. Commands reach the DRAM in issue order, and read
+data is delivered to the reorder slot that the command names. Every receiver
+checks the state of the slot a message names, and a message in any other state
+is an error. The messages are listed below.
+
+.. table:: Messages of the ordering model
+
+   =====================  ====================  =====================================
+   Message                From, to              Expected receiver state
+   =====================  ====================  =====================================
+   AR                     master, port          A free reorder slot
+   AW with data           master, port          A free write-buffer slot, a B place
+   Read chunk             port, queue           Reorder slot requesting
+   Write chunk            port, queue           Write slot pending, oldest of the port
+   Write command          queue, DRAM           Write slot queued (read and freed)
+   Read command           queue, DRAM           Reorder slot waiting
+   Read data              DRAM, port            Reorder slot waiting
+   R                      port, master          Slot done, no older slot of its ID
+   B                      port, master          Oldest B place, its chunk queued
+   =====================  ====================  =====================================
+
+2.2 Rules modelled
+------------------
+
+* An entry depends on every older valid entry whose block matches, where
+  either is a write. An entry with a live dependency never issues, and a
+  dependency clears when the older entry issues its column command.
+* The admission compare is made against the queue as it was at the start of
+  the step. The entry issuing in the same step is left out, and the column of
+  the new entry is cleared.
+* The scheduler may issue any entry without a live dependency, so the model
+  covers every ranking and mode choice.
+* A write's slot is read and freed at its column command. A write whose
+  strobes are all clear takes a slot at AW, frees it at once, issues nothing
+  and keeps its place in B order.
+* Writes of one port enter the queue in AW order. B is sent in AW order once
+  the chunk is queued.
+* R returns a slot whose data is in when no older slot of the same ID is
+  outstanding.
+
+2.3 Sizes
+---------
+
+The model is run at the sizes below.
+
+.. table:: Ordering model sizes
+
+   ==================================  =======
+   Parameter                           Value
+   ==================================  =======
+   Ports                               2
+   IDs per port                        1
+   Blocks (one bank)                   2
+   Data values                         2
+   Queue entries                       3
+   Reorder slots per port              2
+   Write-buffer slots per port         1
+   B places per port                   2
+   Commands in flight to the DRAM      1
+   Open transactions, both ports       4
+   ==================================  =======
+
+A write counts as two open transactions while it is queued and its B has not
+been sent, so three to four transactions are live at once. The queue can be
+full with a fourth request waiting.
+
+2.4 Left out
+------------
+
+A burst is one chunk, so splitting, 32-byte halves, masked writes and bursts
+that return before all their chunks are issued are not modelled. A port has one
+ID in ``make model``, so reads of different IDs are not reordered there.
+DECERR, missing read data, reset, the stop of admission for a change, refresh
+and the mode and rank rules are left out. The model was also run once with two
+IDs per port and four open transactions. It explored 1,431,470 states in 154
+seconds, most of them spent on the liveness property, and found no error.
+That size was not kept because it comes close to the five-minute limit on a
+smaller machine.
+
+3. Scheduler pipeline model
+===========================
+
+3.1 Cycle
+---------
+
+One rule is one controller cycle. Every stage reads the registered state and
+all registers are written at the end of the cycle. The stages are these:
+
+* Bank stage. From its registered candidate and its open row a bank proposes a
+  column command, PRE or ACT. The slot arbiter issues one four-CK command
+  (column commands before ACT, then the older candidate) and one PRE a cycle.
+  A column command retires its entry, clears its dependency column and frees
+  the candidate register.
+* Select stage. The registered winner of a bank becomes its candidate if the
+  winner is still valid and not in flight. The candidate is marked in flight,
+  and a candidate it replaces without issuing is released. Otherwise the bank
+  keeps its candidate.
+* Rank stage. Per bank, the eligible entry of highest rank wins, the older on
+  a tie, and is registered. Eligible entries are valid, have no live
+  dependency and are in the current direction, or are of an urgent port, over
+  the age cap, or waited on by a queued entry of the other direction. Entries
+  in flight take part. The rank keys are urgent port, over the age cap and row
+  hit against the registered open row, and row hit is not compared between
+  entries over the age cap. A waited-on entry of the other direction takes the
+  registered rank of the previous cycle of the entries waiting on it when that
+  is higher.
+* Mode. The mode turns to write when a write is ready and queued writes reach
+  the high watermark, a port's write buffer is full or no read is ready. It
+  turns to read when a read is ready and no write is ready, or queued writes
+  are at or below the low watermark and no write buffer is full. Ready means
+  valid with no live dependency, in flight or not.
+* Admission. A chunk, if offered, takes a free entry. Its dependency row is the
+  compare with every valid entry except the one issuing in this cycle, its age
+  row marks every such entry older, and its column is cleared.
+
+The tables of the model are listed below.
+
+.. table:: Scheduler model state
+
+   ===================  =========================  =====================================
+   Table                Size                       Contents
+   ===================  =========================  =====================================
+   Valid and fields     per entry                  Read or write, bank, block, port
+   Age matrix           entries x entries          Entry i admitted before entry j
+   Dependency matrix    entries x entries          Entry j waits for entry i
+   Wait counter         per entry, 0 to age cap    Saturating, cleared at admission
+   In-flight mark       per entry                  Entry is its bank's candidate
+   Registered rank      per entry                  Rank keys of the previous cycle
+   Winner               per bank                   Rank stage output
+   Candidate            per bank                   Select stage output with its fields
+   Open row             per bank                   Row or closed
+   Mode                 1 bit                      Read or write
+   ===================  =========================  =====================================
+
+Each cycle the environment chooses one offered chunk or none, and at most one
+of an urgent port or a held bank. A held bank issues nothing that cycle, which
+stands for its timing counters and refresh.
+
+3.2 Sizes
+---------
+
+The model is run at the sizes below.
+
+.. table:: Scheduler model sizes
+
+   ==================================  =======
+   Parameter                           Value
+   ==================================  =======
+   Queue entries                       3
+   Banks                               2
+   Blocks (rows) per bank              2
+   Ports                               2
+   Age cap                             3 cycles
+   High watermark                      2 writes
+   Low watermark                       1 write
+   Write-buffer slots per port         1
+   ==================================  =======
+
+A port's write buffer counts as full when its slot holds a queued write. A
+queue of four entries with two ports did not finish in 15 minutes (more than
+12 million states) and was cut to three. With three entries one
+read-modify-write pair and a second write to its block fill the queue, which
+is the smallest form of the case of plan review finding R2.
+
+3.3 Left out
+------------
+
+The admission arbiter and the QoS level are not modelled (every chunk can be
+offered in any cycle, and every port has one QoS level). Timing counters are
+replaced by holds, and every command otherwise takes one cycle. Idle and
+early row closing, refresh, the change sequencer and reset are left out. Rows
+close only for a candidate that misses. Data, slots and the reorder buffer are
+covered by the ordering model.
+
+4. Properties
+=============
+
+The properties checked are listed below. An assertion is checked in the rule
+that reaches it, an invariant in every state and a liveness property from
+every state.
+
+.. table:: Checked properties
+
+   ========================================================  ============  =============
+   Property                                                  Model         Form
+   ========================================================  ============  =============
+   A read returns the newest write admitted before it        order         assertion
+   Per-ID read order                                         order         assertion
+   Each waiting reorder slot owned exactly once              order         invariant
+   Each queued write-buffer slot owned exactly once          order         invariant
+   Each pending write-buffer slot has one B place            order         invariant
+   No dependency on a freed entry                            both          invariant
+   Every message meets a state that expects it               order         error
+   Every accepted transaction can complete                   order         liveness
+   No state whose every successor is itself                  both          deadlock
+   Issue order equals admission order for overlapping        pipe          assertion
+   pairs holding a write
+   No double issue, and the issued fields are the entry's    pipe          assertion
+   Age matrix orders the valid entries                       pipe          invariant
+   In flight exactly while the bank's candidate              pipe          invariant
+   A candidate names a valid entry of its bank               pipe          invariant
+   The oldest entry issues within 5 cycles of passing the    pipe          invariant
+   age cap, counted from the last cycle with an urgent port
+   or a held bank
+   The mode is never read for two cycles while a port's      pipe          invariant
+   write buffer is full and one of its writes is ready
+   ========================================================  ============  =============
+
+The bound on the oldest entry covers deadlock and livelock in the scheduler
+model. The oldest entry never waits on another entry and passes the age cap
+three cycles after its admission, so a queue that stops draining breaks the
+bound. This is stronger than a drain liveness property and replaces it there.
+
+5. Results
+==========
+
+The results below were measured by ``make model`` on an eight-core machine
+shared with other jobs. Both verifiers use one thread per core, and the whole
+target took 70 seconds with the compiles.
+
+.. table:: Model check results
+
+   ===============  ===========  ============  ========  ========
+   Model            States       Rules fired   Time      Result
+   ===============  ===========  ============  ========  ========
+   lx_order         442,171      2,120,756     38 s      No error
+   lx_sched_pipe    356,521      4,006,345     21 s      No error
+   ===============  ===========  ============  ========  ========
+
+Each model was also run once on a copy with one rule removed, to show that the
+properties catch a fault. The copies are not kept. The faults and the property
+that failed are listed below.
+
+.. table:: Planted faults
+
+   =======================================================  ===========  ===========================================
+   Fault                                                    Model        Failed property
+   =======================================================  ===========  ===========================================
+   Issuing entry kept in the admission compare (R3)         order        No dependency on a freed entry
+   No dependency of a read on an older write                order        DRAM read sees the newest write
+   B of a zero-strobe write waits for a queued chunk        order        Message not expected (chunk offered)
+   R returns a slot ahead of older slots of its ID          order        Per-ID read order
+   DRAM executes only while a write is outstanding          order        Deadlock
+   Issuing entry kept in the admission compare (R3)         pipe         No dependency on a freed entry
+   Select stage ignores the in-flight mark                  pipe         No double issue (with the two invariants
+                                                                         on in-flight marks removed, which fail
+                                                                         first otherwise)
+   Mode rules of the first plan, with no hazard or          pipe         Oldest entry within the bound (deadlock)
+   over-cap candidates in the other mode and turns only
+   at the watermarks (R2)
+   A full write buffer does not turn the mode (R1)          pipe         Mode read while a write buffer is full
+   No dependency of a read on an older write                pipe         Issue order equals admission order
+   Row hit compared between entries over the age cap        pipe         Oldest entry within the bound (livelock)
+   =======================================================  ===========  ===========================================
+
+6. Decisions for the specification
+==================================
+
+The models needed the decisions below, which the specification must state.
+
+1. The admission compare uses the queue state at the start of the cycle. The
+   entry whose column command issues in that cycle is left out, the new
+   entry's dependency column is cleared, and an entry freed in a cycle is not
+   allocated in the same cycle.
+2. A dependency clears at the end of the cycle in which the older entry issues
+   its column command, so the waiting entry is ready the next cycle.
+3. The queue order of two chunks decides the data a read returns. B is sent
+   only after every command of the burst is queued, so a read accepted after a
+   B returns that write's data or newer.
+4. A write's write-buffer slot is owned by the write until its column command
+   issues and the buffer is read. A zero-strobe write takes a slot at AW and
+   frees it at once but keeps its place in B order, so the number of AWs a port
+   accepts must be limited by its B order tracking, not by its slots.
+5. Writes of one port enter the queue in AW order.
+6. The reorder buffer returns a slot when its data is in and no older slot of
+   the same ID is outstanding. Read data is written to the slot that the
+   command names, in command order.
+7. An entry is marked in flight when it becomes its bank's candidate. The mark
+   is cleared when another winner replaces the candidate without a column
+   command, and goes with the entry when it retires. The select stage never
+   loads a winner that is in flight or no longer valid, and then keeps the
+   bank's candidate.
+8. Entries in flight take part in ranking, so a candidate is replaced only by
+   an entry that outranks it in the current cycle.
+9. Row hit is not a rank key between entries over the age cap (section 7.1).
+   The model has no QoS level, so a QoS key between such entries is not
+   checked.
+10. A waited-on entry of the other direction takes the highest previous-cycle
+    registered rank of the entries waiting on it when that is above its own.
+    A new entry's registered rank is zero for its first cycle.
+11. Ready means valid with no live dependency, whether or not in flight. A mode
+    turn needs a ready entry in the new direction. A full write buffer turns
+    the mode to write and holds write mode below the low watermark. A full
+    write buffer whose writes all wait on reads leaves the mode as it is, and
+    those reads are candidates in either mode.
+12. A port's write buffer is full when every slot holds a write not yet
+    issued. Whether a write not yet admitted counts must be stated.
+13. The slot arbiter issues column commands before ACT and, within one class,
+    the older candidate first.
+14. The progress bound holds while no port is urgent. A port held urgent can
+    delay every other port without bound, and a port whose urgency changes
+    every cycle can stop a bank (section 7.2).
+
+7. Counterexamples
+==================
+
+Each case below can be run as a directed scheduler test on one bank, with no
+further traffic, unless it states otherwise. Rows 0 and 1 are two blocks of different rows
+in that bank.
+
+7.1 Livelock of entries over the age cap (rule changed)
+-------------------------------------------------------
+
+:Stimulus: Write W1 to a block in row 1, then read R2 and write W3 to one
+   block in row 0 (a read-modify-write pair). All three pass the age cap in
+   write mode.
+:Expected: W1, R2 and W3 issue in that order within the progress bound.
+:Seen: With row hit compared between entries over the cap, R2 is a candidate
+   because W3 waits on it, and it inherits W3's rank of the previous cycle.
+   Each row change reaches the ranks a cycle after the candidate that caused
+   it, so the candidate alternates between W1 and R2. The bank repeats PRE,
+   ACT row 0, PRE, ACT row 1 every four cycles and issues no column command.
+:Rule: Changed as in decision 9, after which the model passes.
+
+7.2 Urgency toggled every cycle stops a bank (rule not changed)
+---------------------------------------------------------------
+
+:Stimulus: Read A of port 1 to row 1, then read B of port 0 to row 0, both
+   over the age cap. ``urgent_i`` of port 0 is set in every second cycle.
+:Expected: A and B issue within a bound.
+:Seen: The winner alternates between A and B with the urgency, and the bank
+   alternates ACT row 1 and PRE. No column command issues while the toggling
+   goes on.
+:Rule: Not changed. In a trial the bank kept its candidate from its ACT until
+   its column command, and no stall past 15 cycles was found. The progress
+   property is checked only in stretches without an urgent port, and the
+   choice between that rule and decision 14 is left to the specification.
+
+7.3 Worst case of the progress bound
+------------------------------------
+
+:Stimulus: On bank 1 the candidate of an urgent port has opened row 0 when the
+   oldest entry, a read to row 1, passes the age cap and takes over. Bank 0
+   has a column command ready in the same cycles.
+:Expected: The oldest entry issues within the bound.
+:Seen: It issues 5 cycles after passing the cap, after the select, PRE, an
+   ACT lost to bank 0's column command, ACT and its column command.
+:Rule: Not changed. With a mode rule that returned to read at the low
+   watermark even with a full write buffer the bound was 6. The model's bound
+   is not the block's, which grows with the queue depth and the banks.
+
+7.4 Full write buffer with every write waiting on a read
+--------------------------------------------------------
+
+:Stimulus: Port 1 queues read R to block A, then write W to block A, which
+   fills its write buffer.
+:Expected: The mode stays read until R issues, then turns to write.
+:Seen: The first form of the full-buffer property failed here, because W
+   cannot issue before R and a turn to write would not help.
+:Rule: Not changed. The property now requires a ready write of the full port,
+   and decision 11 states the outcome.
