@@ -7,10 +7,9 @@ scheduler RTL is final. ``model/lx_order.m`` models the ordering protocol as
 messages between the ports, the scheduler queue, the DRAM and the reorder
 buffers. ``model/lx_sched_pipe.m`` models the scheduler pipeline cycle by
 cycle, with its tables, its three stages and the bank stage. Both are checked
-exhaustively by rumur at the smallest sizes at which requests collide. The
-rules they check are those of the Largs-DMC architecture (sections 4.1, 4.2
-and 4.4), which the Largs-DMC interface specification states in its sections
-3.5 and 5, with the decisions and changes listed in sections 6 and 7 below.
+exhaustively by rumur at the smallest sizes at which requests collide. The rules they check are those of the Largs-DMC interface specification
+(sections 3.5 and 5), with the decisions and changes listed in sections 6 and 7
+below.
 
 1. Running the models
 =====================
