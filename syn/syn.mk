@@ -11,9 +11,12 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	$(ORFS_MAKE) synth
 	cd $(SYN_WORK) && LX_ROOT=$(CURDIR) \
-	  STA_NETLIST=$$(ls results/asap7/lx_dmc/base/1_synth.v results/asap7/lx_dmc/base/1_2_yosys.v 2>/dev/null | head -1) \
+	  STA_NETLIST=results/asap7/lx_dmc/base/1_2_yosys.v \
 	  STA_LIBS="$$($(ORFS_MAKE) --no-print-directory print-WC_LIB_FILES | sed 's/^WC_LIB_FILES[:=] *//')" \
-	  sta -exit $(CURDIR)/syn/sta.tcl | tee $(SYN_WORK)/sta_wc.log
+	  STA_TECH_LEF="$$($(ORFS_MAKE) --no-print-directory print-TECH_LEF | sed 's/^TECH_LEF[:=] *//')" \
+	  STA_LEFS="$$($(ORFS_MAKE) --no-print-directory print-SC_LEF | sed 's/^SC_LEF[:=] *//') \
+	            $$($(ORFS_MAKE) --no-print-directory print-ADDITIONAL_LEFS | sed 's/^ADDITIONAL_LEFS[:=] *//')" \
+	  openroad -exit -no_init $(CURDIR)/syn/sta.tcl | tee $(SYN_WORK)/sta_wc.log
 	@grep -A40 "Number of cells" $(SYN_WORK)/reports/asap7/lx_dmc/base/synth_stat.txt | head -5 || true
 
 pnr:
