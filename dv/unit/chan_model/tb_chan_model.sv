@@ -1,0 +1,295 @@
+// =============================================================================
+// tb_chan_model.sv : directed self-test of the channel model
+// =============================================================================
+
+module tb_chan_model;
+
+  import lx_pkg::*;
+  import lx_tb_points_pkg::*;
+
+  localparam int POINT = 0;
+  localparam int MAX_CYCLES = 2000;
+
+  int                                             rl = tim_reg(POINT, TIX_RL);
+  int                                             wl = tim_reg(POINT, TIX_WL);
+  int                                             phy_rl = tim_reg(POINT, TIX_PHY_RL);
+
+  logic                                           clk;
+  logic        [NUM_PHASES-1:0][             3:0] phy_cmd;
+  logic        [NUM_PHASES-1:0][      BANK_W-1:0] phy_cmd_bank;
+  logic        [NUM_PHASES-1:0][   ROW_MAX_W-1:0] phy_cmd_addr;
+  logic        [NUM_PHASES-1:0]                   phy_cmd_bl32;
+  logic        [NUM_PHASES-1:0]                   phy_cmd_masked;
+  logic        [NUM_PHASES-1:0][        MR_W-1:0] phy_cmd_mr_addr;
+  logic        [NUM_PHASES-1:0][        MR_W-1:0] phy_cmd_mr_data;
+  logic        [NUM_PHASES-1:0][PHASE_DATA_W-1:0] phy_wrdata;
+  logic        [NUM_PHASES-1:0]                   phy_wrdata_en;
+  logic        [NUM_PHASES-1:0][PHASE_MASK_W-1:0] phy_wrdata_mask;
+  logic        [NUM_PHASES-1:0][PHASE_DATA_W-1:0] phy_rddata;
+  logic        [NUM_PHASES-1:0]                   phy_rddata_valid;
+  logic                                           phy_dram_reset_n;
+  logic                                           phy_dly_req;
+  logic                                           phy_dly_we;
+  logic        [ DLY_IDX_W-1:0]                   phy_dly_idx;
+  logic        [    CODE_W-1:0]                   phy_dly_wdata;
+  logic                                           phy_dly_ack;
+  logic        [    CODE_W-1:0]                   phy_dly_rdata;
+  int unsigned                                    model_errors;
+  int unsigned                                    clkc_errors;
+  logic                                           clkc_req;
+
+  // ---------------------------------------------------------------------------
+  // Models
+  // ---------------------------------------------------------------------------
+  lx_clkc_model #(
+      .BOOT_SEL(CLK_SEL[POINT])
+  ) u_clkc (
+      .clk        (clk),
+      .req        (clkc_req),
+      .sel        (8'h00),
+      .ack        (),
+      .nack       (),
+      .sel_code   (),
+      .error_count(clkc_errors)
+  );
+
+  lx_chan_model u_chan (
+      .clk             (clk),
+      .phy_cmd         (phy_cmd),
+      .phy_cmd_bank    (phy_cmd_bank),
+      .phy_cmd_addr    (phy_cmd_addr),
+      .phy_cmd_bl32    (phy_cmd_bl32),
+      .phy_cmd_masked  (phy_cmd_masked),
+      .phy_cmd_mr_addr (phy_cmd_mr_addr),
+      .phy_cmd_mr_data (phy_cmd_mr_data),
+      .phy_wrdata      (phy_wrdata),
+      .phy_wrdata_en   (phy_wrdata_en),
+      .phy_wrdata_mask (phy_wrdata_mask),
+      .phy_rddata      (phy_rddata),
+      .phy_rddata_valid(phy_rddata_valid),
+      .phy_dram_reset_n(phy_dram_reset_n),
+      .phy_dly_req     (phy_dly_req),
+      .phy_dly_we      (phy_dly_we),
+      .phy_dly_idx     (phy_dly_idx),
+      .phy_dly_wdata   (phy_dly_wdata),
+      .phy_dly_ack     (phy_dly_ack),
+      .phy_dly_rdata   (phy_dly_rdata),
+      .error_count     (model_errors),
+      .refresh_debt    (),
+      .running_point   (),
+      .power_state     (),
+      .fsp_op          (),
+      .fsp_wr          ()
+  );
+
+  // ---------------------------------------------------------------------------
+  // Command and data driver
+  // ---------------------------------------------------------------------------
+  int                         tb_cycle = 0;
+  lx_cmd_e                    slot_cmd     [NUM_PHASES];
+  int                         slot_bank    [NUM_PHASES];
+  int                         slot_addr    [NUM_PHASES];
+  bit                         slot_bl32    [NUM_PHASES];
+  logic    [             7:0] slot_mr_addr [NUM_PHASES];
+  logic    [             7:0] slot_mr_data [NUM_PHASES];
+  logic    [PHASE_DATA_W-1:0] write_plan   [int];
+  logic    [PHASE_DATA_W-1:0] read_seen    [int];
+  int                         checks = 0;
+  int                         failures = 0;
+
+  function automatic void fail(string message);
+    failures++;
+    $display("%%Error: %0t tb: %s", $realtime, message);
+  endfunction
+
+  function automatic void clear_slots();
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      slot_cmd[p]     = CMD_NOP;
+      slot_bank[p]    = 0;
+      slot_addr[p]    = 0;
+      slot_bl32[p]    = 1'b0;
+      slot_mr_addr[p] = '0;
+      slot_mr_data[p] = '0;
+    end
+  endfunction
+
+  function automatic void put(int p, lx_cmd_e cmd, int bank = 0, int addr = 0);
+    slot_cmd[p]  = cmd;
+    slot_bank[p] = bank;
+    slot_addr[p] = addr;
+  endfunction
+
+  function automatic void put_mrw(int p, logic [7:0] addr, logic [7:0] value);
+    slot_cmd[p]     = CMD_MRW;
+    slot_mr_addr[p] = addr;
+    slot_mr_data[p] = value;
+  endfunction
+
+  // BL16 write of words base + k, data phases placed by the WL rule
+  function automatic void put_write(int p, int bank, int col, logic [15:0] base);
+    int first;
+    put(p, CMD_WR, bank, col);
+    first = (tb_cycle + PHY_CMD_LEAD) * NUM_PHASES + p + wl;
+    for (int k = 0; k < 8; k++) write_plan[first+k] = {base + 16'(2 * k + 1), base + 16'(2 * k)};
+  endfunction
+
+  // Present the slots for one cycle, then sample read data at its closing edge
+  task automatic step();
+    for (int p = 0; p < NUM_PHASES; p++) begin
+      phy_cmd[p]         <= 4'(slot_cmd[p]);
+      phy_cmd_bank[p]    <= BANK_W'(slot_bank[p]);
+      phy_cmd_addr[p]    <= ROW_MAX_W'(slot_addr[p]);
+      phy_cmd_bl32[p]    <= slot_bl32[p];
+      phy_cmd_masked[p]  <= 1'b0;
+      phy_cmd_mr_addr[p] <= slot_mr_addr[p];
+      phy_cmd_mr_data[p] <= slot_mr_data[p];
+      phy_wrdata_mask[p] <= '0;
+      if (write_plan.exists(tb_cycle * NUM_PHASES + p)) begin
+        phy_wrdata[p]    <= write_plan[tb_cycle*NUM_PHASES+p];
+        phy_wrdata_en[p] <= 1'b1;
+      end else begin
+        phy_wrdata[p]    <= '0;
+        phy_wrdata_en[p] <= 1'b0;
+      end
+    end
+    clear_slots();
+    @(posedge clk);
+    for (int p = 0; p < NUM_PHASES; p++)
+      if (phy_rddata_valid[p]) read_seen[tb_cycle*NUM_PHASES+p] = phy_rddata[p];
+    tb_cycle++;
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic dly_access(bit write, int index, logic [7:0] value, output logic [7:0] read);
+    phy_dly_req   <= 1'b1;
+    phy_dly_we    <= write;
+    phy_dly_idx   <= DLY_IDX_W'(index);
+    phy_dly_wdata <= value;
+    do step(); while (phy_dly_ack !== 1'b1 && tb_cycle < MAX_CYCLES);
+    read = phy_dly_rdata;
+    phy_dly_req <= 1'b0;
+    step();
+  endtask
+
+  // Expects the BL16 burst of a RD issued in slot p of cycle issued
+  function automatic void expect_burst(int issued, int p, logic [15:0] base, bit inverted);
+    int                      first;
+    logic [PHASE_DATA_W-1:0] want;
+    first = (issued + phy_rl) * NUM_PHASES + p + rl;
+    for (int k = 0; k < 8; k++) begin
+      want = {base + 16'(2 * k + 1), base + 16'(2 * k)};
+      if (inverted) want = ~want;
+      checks++;
+      if (!read_seen.exists(first + k))
+        fail($sformatf("read phase %0d of cycle %0d missing", k, issued));
+      else if (read_seen[first+k] !== want)
+        fail($sformatf("read phase %0d: 0x%08h, expected 0x%08h", k, read_seen[first+k], want));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+  initial begin
+    int         act_cycle;
+    int         rd_cycle;
+    int         errors_before;
+    logic [7:0] code;
+
+    clear_slots();
+    clkc_req         = 1'b0;
+    phy_dram_reset_n = 1'b0;
+    phy_dly_req      = 1'b0;
+    phy_dly_we       = 1'b0;
+    phy_dly_idx      = '0;
+    phy_dly_wdata    = '0;
+    phy_cmd          = '0;
+    phy_wrdata_en    = '0;
+    @(posedge clk);
+
+    // Reset, PDX and set point 0
+    idle(8);
+    phy_dram_reset_n <= 1'b1;
+    idle(4);
+    put(0, CMD_PDX);
+    step();
+    idle(4);
+    put_mrw(0, SP_ADDR, 8'h00);
+    step();
+    idle(3);
+    for (int i = 0; i < PRE_COUNT + SW_COUNT; i++) begin
+      if (i < PRE_COUNT) put_mrw(0, PRE_ADDR[i], PRE_VALUE[POINT][i]);
+      else put_mrw(0, SW_ADDR[i-PRE_COUNT], SW_VALUE[POINT][i-PRE_COUNT]);
+      step();
+      idle(3);
+    end
+    put_mrw(0, SP_ADDR, 8'h00);
+    step();
+    idle(3);
+
+    // Delay codes
+    for (int i = 0; i < NUM_DLY; i++) dly_access(1'b1, i, DLY_CODE[POINT][i], code);
+    dly_access(1'b0, 5, 8'h00, code);
+    checks++;
+    if (code !== DLY_CODE[POINT][5]) fail($sformatf("delay code 5 read 0x%02h", code));
+
+    // Legal gaps, tRCD met exactly
+    idle(2);
+    act_cycle = tb_cycle;
+    put(0, CMD_ACT, 0, 16'h0123);
+    step();
+    idle(6);
+    put_write(1, 0, 16'h040, 16'ha500);
+    step();
+    idle(9);
+    rd_cycle = tb_cycle;
+    put(0, CMD_RD, 0, 16'h040);
+    step();
+    idle(20);
+    expect_burst(rd_cycle, 0, 16'ha500, 1'b0);
+    checks++;
+    if (model_errors != 0) fail($sformatf("legal sequence gave %0d model errors", model_errors));
+    if (act_cycle + 7 != rd_cycle - 10) fail("sequence cycles shifted");
+
+    // Wrong delay code corrupts read data
+    dly_access(1'b1, 2, 8'h00, code);
+    rd_cycle = tb_cycle;
+    put(0, CMD_RD, 0, 16'h040);
+    step();
+    idle(20);
+    expect_burst(rd_cycle, 0, 16'ha500, 1'b1);
+    dly_access(1'b1, 2, DLY_CODE[POINT][2], code);
+
+    // Illegal gap, tRCD short by one CK
+    errors_before = model_errors;
+    put(0, CMD_ACT, 1, 16'h0042);
+    step();
+    idle(6);
+    put(0, CMD_RD, 1, 16'h000);
+    step();
+    idle(20);
+    checks++;
+    if (model_errors != errors_before + 1)
+      fail($sformatf("short tRCD gave %0d model errors, expected 1", model_errors - errors_before));
+
+    // Result
+    if (clkc_errors != 0) fail($sformatf("clock model reported %0d errors", clkc_errors));
+    if (failures == 0 && checks > 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED (%0d of %0d checks)", failures, checks);
+      $fatal(1, "tb_chan_model failed");
+    end
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(real'(MAX_CYCLES) * real'(CLK_PERIOD_PS[POINT]) * 1ps);
+    $display("TEST FAILED (watchdog)");
+    $fatal(1, "tb_chan_model hung");
+  end
+
+endmodule
