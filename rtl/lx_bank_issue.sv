@@ -15,6 +15,7 @@ module lx_bank_issue
     input logic    [  NUM_BANKS:0]             long_win_q,
     input logic    [  NUM_BANKS:0]             short_win_q,
     input lx_cmd_t                             chan_long_q,
+    input logic                                chan_long_switch_q,
     input lx_cmd_e                             chan_short_cmd_q,
     input logic    [         15:0]             chan_short_hot_q,
     input logic    [   BANK_W-1:0]             chan_short_bank_q,
@@ -28,6 +29,7 @@ module lx_bank_issue
     input lx_cmd_e            seq_cmd,
     input logic    [MR_W-1:0] seq_mr_addr,
     input logic    [MR_W-1:0] seq_mr_data,
+    input logic               seq_switch,
     input logic               pd_active,
     input logic               sr_active,
     input logic               wake_active,
@@ -57,6 +59,7 @@ module lx_bank_issue
     output lx_cmd_e                 chosen_long_cmd,
     output logic                    chosen_long_bl32,
     output logic                    chosen_long_masked,
+    output logic                    chosen_long_switch,
     output logic                    chosen_short_valid,
     output lx_cmd_e                 chosen_short_cmd,
     output logic    [NUM_BANKS-1:0] chosen_short_bank,
@@ -128,6 +131,7 @@ module lx_bank_issue
   assign chosen_long_cmd = long_fields.cmd;
   assign chosen_long_bl32 = long_fields.bl32;
   assign chosen_long_masked = long_fields.masked;
+  assign chosen_long_switch = long_win_q[CHAN] && chan_long_switch_q;
   assign chosen_short_valid = |short_win_q;
   assign chosen_short_cmd = short_fields.cmd;
   assign chosen_short_bank = short_win_q[NUM_BANKS-1:0] | (short_win_q[CHAN] ? chan_bank_hot : '0);
@@ -157,7 +161,8 @@ module lx_bank_issue
   logic chan_short_live;
 
   assign chan_long_live = seq_req && seq_cmd == chan_long_q.cmd && seq_mr_addr == chan_long_q.mr_addr
-                          && (seq_cmd == CMD_MRR || seq_mr_data == chan_long_q.mr_data);
+                          && (seq_cmd == CMD_MRR || seq_mr_data == chan_long_q.mr_data)
+                          && seq_switch == chan_long_switch_q;
 
   always_comb begin
     chan_short_live = 1'b1;

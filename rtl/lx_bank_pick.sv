@@ -41,6 +41,7 @@ module lx_bank_pick
     input lx_cmd_e              seq_cmd,
     input logic    [  MR_W-1:0] seq_mr_addr,
     input logic    [  MR_W-1:0] seq_mr_data,
+    input logic                 seq_switch,
     input logic                 ref_active,
     input logic                 ref_all,
     input logic    [BANK_W-1:0] ref_bank,
@@ -55,6 +56,7 @@ module lx_bank_pick
     output logic    [  NUM_BANKS:0]             long_win_q,
     output logic    [  NUM_BANKS:0]             short_win_q,
     output lx_cmd_t                             chan_long_q,
+    output logic                                chan_long_switch_q,
     output lx_cmd_e                             chan_short_cmd_q,
     output logic    [         15:0]             chan_short_hot_q,
     output logic    [   BANK_W-1:0]             chan_short_bank_q,
@@ -403,9 +405,10 @@ module lx_bank_pick
   end
 
   always_ff @(posedge clk) begin
-    bank_cmd_q  <= long_cmd;
-    bank_qidx_q <= long_qidx;
-    chan_long_q <= chan_long_cmd;
+    bank_cmd_q         <= long_cmd;
+    bank_qidx_q        <= long_qidx;
+    chan_long_q        <= chan_long_cmd;
+    chan_long_switch_q <= seq_switch;
   end
 
 endmodule

@@ -19,6 +19,7 @@ module lx_bank_timers
     input logic    [ NUM_BANKS-1:0] long_bank,
     input logic                     long_bl32,
     input logic                     long_masked,
+    input logic                     long_switch,
     input logic    [NUM_PHASES-1:0] long_phase,
     input logic                     short_valid,
     input lx_cmd_e                  short_cmd,
@@ -31,6 +32,7 @@ module lx_bank_timers
     input logic    [NUM_BANKS-1:0] pend_long_bank,
     input logic                    pend_long_bl32,
     input logic                    pend_long_masked,
+    input logic                    pend_long_switch,
     input logic                    pend_short_valid,
     input lx_cmd_e                 pend_short_cmd,
     input logic    [NUM_BANKS-1:0] pend_short_bank,
@@ -106,7 +108,8 @@ module lx_bank_timers
   localparam int GAP_XSR = 24;
   localparam int GAP_SR = 25;
   localparam int GAP_CKE = 26;
-  localparam int NUM_GAPS = 27;
+  localparam int GAP_FC = 27;
+  localparam int NUM_GAPS = 28;
 
   localparam logic [5:0] HALF_BL16 = 6'd8;
   localparam logic [5:0] HALF_BL32 = 6'd16;
@@ -166,6 +169,7 @@ module lx_bank_timers
     gap[GAP_XSR] <= gap_sum(timing.t_xsr, '0, '0, '0);
     gap[GAP_SR] <= gap_sum(timing.t_sr, '0, '0, '0);
     gap[GAP_CKE] <= gap_sum(timing.t_cke, '0, '0, '0);
+    gap[GAP_FC] <= gap_sum(timing.t_fc, '0, '0, '0);
   end
 
   always_ff @(posedge clk) begin
@@ -189,10 +193,9 @@ module lx_bank_timers
   assign pair_rfcpb = gap_le[GAP_RFCPB][3:2];
   assign pair_rfcab = gap_le[GAP_RFCAB][3:2];
 
-  // The set-point switch wait, PHY read latency and refresh interval are
-  // timed by the sequencer and the refresh unit
+  // The PHY read latency and refresh interval are timed elsewhere
   logic unused_timing;
-  assign unused_timing = ^{timing.t_fc, timing.phy_rl, timing.t_refi};
+  assign unused_timing = ^{timing.phy_rl, timing.t_refi};
 
   // ---------------------------------------------------------------------------
   // Source decode
@@ -512,7 +515,8 @@ module lx_bank_timers
   localparam int CH_XSR = 8;  // SRX to any command but PDE
   localparam int CH_SR = 9;  // SRE to SRX
   localparam int CH_CKE = 10;  // PDE to PDX
-  localparam int NUM_CH = 11;
+  localparam int CH_FC = 11;  // set-point switch to any command
+  localparam int NUM_CH = 12;
 
   localparam int CH_GAP[NUM_CH] = '{
       GAP_RRD,
@@ -525,7 +529,8 @@ module lx_bank_timers
       GAP_RFCPB,
       GAP_XSR,
       GAP_SR,
-      GAP_CKE
+      GAP_CKE,
+      GAP_FC
   };
 
   // A clear comes while the channel sits in self-refresh power-down, and it
@@ -552,6 +557,7 @@ module lx_bank_timers
     ch_long             = '0;
     ch_long[CH_RRD_ACT] = 1'b1;
     ch_long[CH_MWR]     = 1'b1;
+    ch_long[CH_FC]      = 1'b1;
 
     ch_load[CH_RRD_ACT] = ld_long.act;
     ch_load[CH_MWR]     = ld_long.wrm;
@@ -564,6 +570,7 @@ module lx_bank_timers
     ch_load[CH_XSR]     = ld_short.srx;
     ch_load[CH_SR]      = ld_short.sre;
     ch_load[CH_CKE]     = ld_short.pde;
+    ch_load[CH_FC]      = ld_long.mrw && long_switch;
 
     ch_pend[CH_RRD_ACT] = pd_long.act;
     ch_pend[CH_MWR]     = pd_long.wrm;
@@ -576,6 +583,7 @@ module lx_bank_timers
     ch_pend[CH_XSR]     = pd_short.srx;
     ch_pend[CH_SR]      = pd_short.sre;
     ch_pend[CH_CKE]     = pd_short.pde;
+    ch_pend[CH_FC]      = pd_long.mrw && pend_long_switch;
   end
 
   for (genvar k = 0; k < NUM_CH; k++) begin : g_chan
@@ -630,9 +638,9 @@ module lx_bank_timers
   logic                  awake_rdy;
   logic                  all_pre_rdy;
 
-  assign common_ok  = mr_ok & any_ok & ca_ok;
+  assign common_ok  = mr_ok & any_ok & ch_ok[CH_FC] & ca_ok;
   assign awake_ok   = common_ok & ch_ok[CH_XSR];
-  assign common_rdy = mr_rdy & any_rdy;
+  assign common_rdy = mr_rdy & any_rdy & ch_rdy[CH_FC];
   assign awake_rdy  = common_rdy & ch_rdy[CH_XSR];
 
   always_comb begin

@@ -346,6 +346,7 @@ module lx_fsc
       .index_i      (init_active ? init_index : chg_index),
       .wr_sel_i     (init_active ? init_wr_sel : chg_wr_sel),
       .op_sel_i     (init_active ? init_op_sel : chg_op_sel),
+      .op_now_i     (fsp_op),
       .pre_list_i   (seq.tab.pre_mr),
       .sw_list_i    (seq.tab.sw_mr),
       .sp_addr_i    (cfg.gcfg.sp_addr),
@@ -359,6 +360,7 @@ module lx_fsc
       .cmd_o        (seq.cmd),
       .cmd_mr_addr_o(seq.cmd_mr_addr),
       .cmd_mr_data_o(seq.cmd_mr_data),
+      .cmd_switch_o (seq.cmd_switch),
       .cmd_ack_i    (seq.cmd_ack),
       .acked_o      (acked)
   );

@@ -15,6 +15,7 @@ module lx_fsc_cmd
     input logic         [LIST_IDX_W-1:0] index_i,
     input logic                          wr_sel_i,
     input logic                          op_sel_i,
+    input logic                          op_now_i,
 
     // Sources of MR writes
     input lx_mr_pair_t [PRE_MR_MAX-1:0] pre_list_i,
@@ -32,6 +33,7 @@ module lx_fsc_cmd
     output lx_cmd_e            cmd_o,
     output logic    [MR_W-1:0] cmd_mr_addr_o,
     output logic    [MR_W-1:0] cmd_mr_data_o,
+    output logic               cmd_switch_o,
     input  logic               cmd_ack_i,
     output logic               acked_o
 );
@@ -50,6 +52,7 @@ module lx_fsc_cmd
   logic    [MR_W-1:0] addr;
   logic    [MR_W-1:0] raw;
   logic    [MR_W-1:0] data;
+  logic               switch;
   logic    [MR_W-1:0] desc_value;
   logic    [MR_W-1:0] desc_next;
   logic               next_req;
@@ -100,6 +103,7 @@ module lx_fsc_cmd
       addr       <= '0;
       raw        <= '0;
       data       <= '0;
+      switch     <= 1'b0;
       desc_value <= '0;
     end else begin
       desc_value <= desc_next;
@@ -111,6 +115,7 @@ module lx_fsc_cmd
         data <= (next_cmd == CMD_MRW && next_addr == sp_addr_i) ? with_selects(
             next_raw, sp_wr_bit_i, sp_op_bit_i, wr_sel_i, op_sel_i
         ) : next_raw;
+        switch <= next_cmd == CMD_MRW && next_addr == sp_addr_i && op_sel_i != op_now_i;
       end
     end
   end
@@ -123,5 +128,6 @@ module lx_fsc_cmd
   assign cmd_o         = cmd;
   assign cmd_mr_addr_o = addr;
   assign cmd_mr_data_o = data;
+  assign cmd_switch_o  = switch;
 
 endmodule

@@ -20,6 +20,9 @@ interface lx_seq_if;
   lx_cmd_e                         cmd;
   logic            [     MR_W-1:0] cmd_mr_addr;
   logic            [     MR_W-1:0] cmd_mr_data;
+  // Set with the MRW that changes the operating select, which holds every
+  // command for tFC
+  logic                            cmd_switch;
   logic                            cmd_ack;
   logic                            counters_clear;
   lx_pwr_e                         pwr_state;
@@ -82,6 +85,7 @@ interface lx_seq_if;
       output cmd,
       output cmd_mr_addr,
       output cmd_mr_data,
+      output cmd_switch,
       input cmd_ack,
       output counters_clear,
       input pwr_state,
@@ -128,6 +132,7 @@ interface lx_seq_if;
       input cmd,
       input cmd_mr_addr,
       input cmd_mr_data,
+      input cmd_switch,
       output cmd_ack,
       input counters_clear,
       output pwr_state,

@@ -15,6 +15,7 @@ module lx_bank_chk
     input lx_cmd_e                 seq_cmd,
     input logic    [     MR_W-1:0] seq_cmd_mr_addr,
     input logic    [     MR_W-1:0] seq_cmd_mr_data,
+    input logic                    seq_cmd_switch,
     input logic                    seq_cmd_ack,
     input logic                    counters_clear,
     input lx_pwr_e                 pwr_state,
@@ -56,6 +57,8 @@ module lx_bank_chk
   longint                  any_mrr;
   longint                  any_srx;
   longint                  any_pdx;
+  longint                  any_switch;
+  logic                    switch_acked;
   longint                  srx_due;
   longint                  pdx_due;
   longint                  ca_free;
@@ -84,19 +87,20 @@ module lx_bank_chk
       last_refpb[b] = NEVER;
     end
     for (int k = 0; k < NUM_FAW; k++) act_history[k] = NEVER;
-    any_prea  = NEVER;
-    any_pre   = NEVER;
-    any_rd16  = NEVER;
-    any_rd32  = NEVER;
-    any_wr16  = NEVER;
-    any_wr32  = NEVER;
-    any_wrm   = NEVER;
-    any_refpb = NEVER;
-    any_refab = NEVER;
-    any_mrw   = NEVER;
-    any_mrr   = NEVER;
-    any_srx   = NEVER;
-    any_pdx   = NEVER;
+    any_prea   = NEVER;
+    any_pre    = NEVER;
+    any_rd16   = NEVER;
+    any_rd32   = NEVER;
+    any_wr16   = NEVER;
+    any_wr32   = NEVER;
+    any_wrm    = NEVER;
+    any_refpb  = NEVER;
+    any_refab  = NEVER;
+    any_mrw    = NEVER;
+    any_mrr    = NEVER;
+    any_srx    = NEVER;
+    any_pdx    = NEVER;
+    any_switch = NEVER;
   endtask
 
   // Earliest exit after a counter clear, which restarts tSR and tCKE at the
@@ -153,6 +157,7 @@ module lx_bank_chk
     viol_timing |= early(t, any_mrw, tim(timing.t_mrw), "MRW to any (tMRW)");
     viol_timing |= early(t, any_mrr, tim(timing.t_mrr), "MRR to any (tMRR)");
     viol_timing |= early(t, any_pdx, tim(timing.t_xp), "PDX to any (tXP)");
+    viol_timing |= early(t, any_switch, tim(timing.t_fc), "set-point switch to any (tFC)");
     if (c.cmd != CMD_PDE) viol_timing |= early(t, any_srx, tim(timing.t_xsr), "SRX to any (tXSR)");
 
     case (c.cmd)
@@ -266,7 +271,10 @@ module lx_bank_chk
             any_refab = t;
             refreshed = '1;
           end
-          CMD_MRW: any_mrw = t;
+          CMD_MRW: begin
+            any_mrw = t;
+            if (switch_acked) any_switch = t;
+          end
           CMD_MRR: any_mrr = t;
           default: begin
             if (refreshed != '1) begin
@@ -325,8 +333,9 @@ module lx_bank_chk
       refreshed = '1;
       for (int b = 0; b < NUM_BANKS; b++) bank_open[b] = 1'b0;
       forget_times();
-      srx_due = NEVER;
-      pdx_due = NEVER;
+      srx_due      = NEVER;
+      pdx_due      = NEVER;
+      switch_acked = 1'b0;
     end else begin
       for (int p = 0; p < NUM_PHASES; p++) begin
         if (slot[p].cmd != CMD_NOP) check_command(slot[p], 4 * cycle + longint'(p));
@@ -343,6 +352,9 @@ module lx_bank_chk
       for (int b = 0; b < NUM_BANKS; b++) if (open_valid[b] != bank_open[b]) viol_state_out = 1'b1;
       if (viol_state_out)
         $display("%m: power or open-bank outputs differ from the commands issued");
+
+      // The MRW acknowledged now is in the slots of the next cycle
+      switch_acked = seq_cmd_ack && seq_cmd_switch;
       cycle++;
     end
   end
@@ -421,9 +433,15 @@ module lx_bank_chk
   // A request may be withdrawn but never changed while it stands
   a_seq_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   seq_cmd_req && !seq_cmd_ack |=> !seq_cmd_req || $stable(
+                   seq_cmd_req && !seq_cmd_ack |=> !seq_cmd_req || ($stable(
       seq_cmd
-  ));
+  ) && $stable(
+      seq_cmd_switch
+  )));
+
+  a_seq_switch_mrw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   seq_cmd_req && seq_cmd_switch |-> seq_cmd == CMD_MRW);
 
   a_seq_ack_req :
   assert property (@(posedge clk) disable iff (!rst_n) seq_cmd_ack |-> seq_cmd_req);
@@ -488,6 +506,7 @@ bind lx_bank lx_bank_chk u_lx_bank_chk (
     .seq_cmd        (seq.cmd),
     .seq_cmd_mr_addr(seq.cmd_mr_addr),
     .seq_cmd_mr_data(seq.cmd_mr_data),
+    .seq_cmd_switch (seq.cmd_switch),
     .seq_cmd_ack    (seq.cmd_ack),
     .counters_clear (seq.counters_clear),
     .pwr_state      (seq.pwr_state),

@@ -46,6 +46,7 @@ module lx_fsc_chk
     input lx_cmd_e                 cmd,
     input logic    [     MR_W-1:0] cmd_mr_addr,
     input logic    [     MR_W-1:0] cmd_mr_data,
+    input logic                    cmd_switch,
     input logic                    cmd_ack,
     input logic                    load_req,
     input logic                    init_busy,
@@ -53,6 +54,11 @@ module lx_fsc_chk
     input logic                    fatal,
     input logic                    dram_reset_n_o,
     input logic                    evt_chg_done,
+
+    // Set-point descriptor
+    input logic [MR_W-1:0] sp_addr,
+    input logic [     2:0] sp_op_bit,
+    input logic            fsp_op,
 
     // Change state
     input logic [1:0] hs_done,
@@ -177,8 +183,16 @@ module lx_fsc_chk
       cmd_mr_addr
   ) && $stable(
       cmd_mr_data
+  ) && $stable(
+      cmd_switch
   ))
   else $error("sequence command changed before its acknowledge");
+
+  a_switch_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_req && cmd_ack |-> cmd_switch ==
+      ((cmd == CMD_MRW) && (cmd_mr_addr == sp_addr) && (cmd_mr_data[sp_op_bit] != fsp_op)))
+  else $error("switch flag does not match a change of the operating select");
 
   a_load_after_handshakes :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -281,6 +295,7 @@ bind lx_fsc lx_fsc_chk u_lx_fsc_chk (
     .cmd           (seq.cmd),
     .cmd_mr_addr   (seq.cmd_mr_addr),
     .cmd_mr_data   (seq.cmd_mr_data),
+    .cmd_switch    (seq.cmd_switch),
     .cmd_ack       (seq.cmd_ack),
     .load_req      (seq.load_req),
     .init_busy     (seq.init_busy),
@@ -288,6 +303,9 @@ bind lx_fsc lx_fsc_chk u_lx_fsc_chk (
     .fatal         (seq.fatal),
     .dram_reset_n_o(dram_reset_n_o),
     .evt_chg_done  (evt_o.chg_done),
+    .sp_addr       (cfg.gcfg.sp_addr),
+    .sp_op_bit     (cfg.gcfg.sp_op_bit),
+    .fsp_op        (fsp_op),
     .hs_done       (u_chg.hs_done),
     .same_point    (u_chg.same_point),
     .in_sr         (u_chg.in_sr)

@@ -15,6 +15,7 @@ module tb_bank;
   localparam int MIN_RANDOM_UTIL = 70;
   localparam int MAX_ERRORS = 10;
   localparam int QOS_MASK = 3;
+  localparam int SWITCH_SLACK = 8;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and the unit
@@ -142,6 +143,14 @@ module tb_bank;
     return t;
   endfunction
 
+  // Set A with a given tFC
+  function automatic lx_timing_t timing_switch(input int t_fc);
+    lx_timing_t t;
+    t      = timing_a();
+    t.t_fc = TIM_W'(t_fc);
+    return t;
+  endfunction
+
   // Sets for a clear in self-refresh power-down. The base set has long tCKE
   // and tSR, the slower point short ones and the faster point longer ones.
   function automatic lx_timing_t timing_park_base();
@@ -211,6 +220,7 @@ module tb_bank;
   longint n_pairs;
   longint n_refpb_act_pairs;
   longint n_close_pre_pairs;
+  longint n_switch_cases;
   longint last_pre_time;
 
   // Measurement window
@@ -388,6 +398,7 @@ module tb_bank;
     int      bank;
     bit      bl32;
     bit      masked;
+    bit      switch_op;
   } past_t;
 
   past_t                   history         [        $];
@@ -402,6 +413,8 @@ module tb_bank;
   longint                  m_clear_cycle;
   longint                  m_pdx_time;
   longint                  m_srx_time;
+  longint                  m_switch_time;
+  longint                  m_after_switch;
   longint                  history_span;
 
   // Expectations from the last cycle's acknowledges
@@ -411,6 +424,7 @@ module tb_bank;
   lx_cmd_e                 expect_seq_cmd;
   bit      [     MR_W-1:0] expect_mr_addr;
   bit      [     MR_W-1:0] expect_mr_data;
+  bit                      expect_switch;
   bit                      expect_ref;
   bit                      expect_ref_all;
   bit      [   BANK_W-1:0] expect_ref_bank;
@@ -446,6 +460,7 @@ module tb_bank;
     if (p.cmd == CMD_MRW) g = gap_max(g, tv(cur_timing.t_mrw));
     if (p.cmd == CMD_MRR) g = gap_max(g, tv(cur_timing.t_mrr));
     if (p.cmd == CMD_PDX) g = gap_max(g, tv(cur_timing.t_xp));
+    if (p.switch_op) g = gap_max(g, tv(cur_timing.t_fc));
     if (p.cmd == CMD_SRX && c != CMD_PDE) g = gap_max(g, tv(cur_timing.t_xsr));
 
     case (p.cmd)
@@ -493,7 +508,7 @@ module tb_bank;
     return (a > b) ? a : b;
   endfunction
 
-  task automatic model_command(input lx_cmd_t c, input longint t);
+  task automatic model_command(input lx_cmd_t c, input longint t, input bit switch_op);
     int b;
     int acts;
     bit all_closed;
@@ -601,7 +616,14 @@ module tb_bank;
       default:   ;
     endcase
 
-    history.push_back('{t, c.cmd, b, c.bl32, c.masked});
+    // First command after a set-point switch
+    if (m_switch_time >= 0 && m_after_switch < 0 && t > m_switch_time) m_after_switch = t;
+    if (switch_op) begin
+      m_switch_time  = t;
+      m_after_switch = -1;
+    end
+
+    history.push_back('{t, c.cmd, b, c.bl32, c.masked, switch_op});
   endtask
 
   // A counter clear forgets every earlier command, but tSR and tCKE count
@@ -623,6 +645,7 @@ module tb_bank;
     bit      seen_ref;
     bit      has_refpb;
     bit      has_act;
+    bit      switch_op;
     lx_cmd_t c;
     longint  t;
 
@@ -640,7 +663,8 @@ module tb_bank;
     for (int p = 0; p < NUM_PHASES; p++) begin
       c = cmd.slot[p];
       if (c.cmd == CMD_NOP) continue;
-      t = 4 * cycle + p;
+      t         = 4 * cycle + p;
+      switch_op = 0;
       if (is_long(c.cmd)) n_long++;
       else n_short++;
       if (c.cmd == CMD_REFPB) has_refpb = 1;
@@ -682,7 +706,8 @@ module tb_bank;
       if (expect_seq && !seen_seq && c.cmd == expect_seq_cmd
           && (!(c.cmd inside {CMD_MRW, CMD_MRR}) || (c.mr_addr == expect_mr_addr
                                                      && (c.cmd == CMD_MRR || c.mr_data == expect_mr_data)))) begin
-        seen_seq = 1;
+        seen_seq  = 1;
+        switch_op = expect_switch;
       end else if (expect_ref && !seen_ref
                    && ((expect_ref_all && c.cmd == CMD_REFAB)
                        || (!expect_ref_all && c.cmd == CMD_REFPB && c.bank == expect_ref_bank))) begin
@@ -699,7 +724,7 @@ module tb_bank;
         endcase
       end
 
-      model_command(c, t);
+      model_command(c, t, switch_op);
     end
 
     if (n_long > 1 || n_short > 1) fail("more than one command of a CA length in one cycle");
@@ -754,6 +779,7 @@ module tb_bank;
       expect_seq_cmd = seq.cmd;
       expect_mr_addr = seq.cmd_mr_addr;
       expect_mr_data = seq.cmd_mr_data;
+      expect_switch  = seq.cmd_switch;
       n_seq_acks++;
     end
 
@@ -773,10 +799,13 @@ module tb_bank;
   // ---------------------------------------------------------------------------
   // Refresh requester
   // ---------------------------------------------------------------------------
-  int ref_idle;
-  int ref_age;
-  bit ref_manual;
-  bit ref_all_wanted;
+  int              ref_idle;
+  int              ref_age;
+  bit              ref_manual;
+  bit              ref_all_wanted;
+  bit              ref_bank_wanted;
+  bit [BANK_W-1:0] ref_wanted_bank;
+  bit              ref_wanted_urgent;
 
   task automatic run_refresh(input bit acked);
     if (!seq.ref_enable) begin
@@ -800,6 +829,12 @@ module tb_bank;
         refr.ref_all    <= 1'b1;
         refr.ref_urgent <= 1'b0;
         ref_all_wanted = 0;
+      end else if (ref_bank_wanted) begin
+        refr.ref_req    <= 1'b1;
+        refr.ref_all    <= 1'b0;
+        refr.ref_bank   <= ref_wanted_bank;
+        refr.ref_urgent <= ref_wanted_urgent;
+        ref_bank_wanted = 0;
       end
       return;
     end
@@ -823,6 +858,7 @@ module tb_bank;
     lx_cmd_e       cmd;
     bit [MR_W-1:0] addr;
     bit [MR_W-1:0] data;
+    bit            switch_op;
   } seq_item_t;
 
   seq_item_t seq_list         [$];
@@ -831,7 +867,12 @@ module tb_bank;
   int        seq_withdrawn;
 
   task automatic push_seq(input lx_cmd_e c);
-    seq_list.push_back('{c, MR_W'($urandom_range(255)), MR_W'($urandom_range(255))});
+    seq_list.push_back('{c, MR_W'($urandom_range(255)), MR_W'($urandom_range(255)), 1'b0});
+  endtask
+
+  // The MRW that changes the operating set point
+  task automatic push_switch();
+    seq_list.push_back('{CMD_MRW, MR_W'($urandom_range(255)), MR_W'($urandom_range(255)), 1'b1});
   endtask
 
   task automatic run_seq(input bit acked);
@@ -851,7 +892,8 @@ module tb_bank;
       end
       return;
     end
-    seq.cmd_req <= 1'b0;
+    seq.cmd_req    <= 1'b0;
+    seq.cmd_switch <= 1'b0;
     seq_wait = 0;
     if (seq_gap > 0) begin
       seq_gap--;
@@ -862,6 +904,7 @@ module tb_bank;
       seq.cmd         <= seq_list[0].cmd;
       seq.cmd_mr_addr <= seq_list[0].addr;
       seq.cmd_mr_data <= seq_list[0].data;
+      seq.cmd_switch  <= seq_list[0].switch_op;
       void'(seq_list.pop_front());
       seq_gap = $urandom_range(3);
       if (seq_back_to_back) seq_gap = 0;
@@ -896,28 +939,31 @@ module tb_bank;
     end
     history.delete();
     seq_list.delete();
-    m_pwr          = PWR_PD;
-    m_refreshed    = '1;
-    m_ca_free      = -1000;
-    m_srx_due      = -1000;
-    m_pdx_due      = -1000;
-    m_pde_cycle    = -1;
-    m_clear_cycle  = -1;
-    m_pdx_time     = -1;
-    m_srx_time     = -1;
-    expect_col     = 0;
-    expect_seq     = 0;
-    expect_ref     = 0;
-    last_pd_req    = 0;
-    last_sr_req    = 0;
-    last_wake_req  = 0;
-    seq_wait       = 0;
-    ref_age        = 0;
-    ref_idle       = 0;
-    ref_all_wanted = 0;
-    seq_gap        = 0;
-    seq_withdrawn  = 0;
-    last_pre_time  = -1000;
+    m_pwr           = PWR_PD;
+    m_refreshed     = '1;
+    m_ca_free       = -1000;
+    m_srx_due       = -1000;
+    m_pdx_due       = -1000;
+    m_pde_cycle     = -1;
+    m_clear_cycle   = -1;
+    m_pdx_time      = -1;
+    m_srx_time      = -1;
+    m_switch_time   = -1;
+    m_after_switch  = -1;
+    expect_col      = 0;
+    expect_seq      = 0;
+    expect_ref      = 0;
+    last_pd_req     = 0;
+    last_sr_req     = 0;
+    last_wake_req   = 0;
+    seq_wait        = 0;
+    ref_age         = 0;
+    ref_idle        = 0;
+    ref_all_wanted  = 0;
+    ref_bank_wanted = 0;
+    seq_gap         = 0;
+    seq_withdrawn   = 0;
+    last_pre_time   = -1000;
 
     cand.cand_valid      <= '0;
     cand.best            <= '0;
@@ -927,6 +973,7 @@ module tb_bank;
     seq.cmd              <= CMD_NOP;
     seq.cmd_mr_addr      <= '0;
     seq.cmd_mr_data      <= '0;
+    seq.cmd_switch       <= 1'b0;
     refr.ref_req         <= 1'b0;
     refr.ref_all         <= 1'b0;
     refr.ref_bank        <= '0;
@@ -959,9 +1006,10 @@ module tb_bank;
   // Slow inputs, driven between clock edges
   // ---------------------------------------------------------------------------
   task automatic apply_timing(input lx_timing_t t);
-    cur_timing   = t;
-    cfg.timing   = t;
-    history_span = 4 * (tv(t.t_xsr) + tv(t.t_rfc_ab) + tv(t.wl) + tv(t.t_wr) + tv(t.rl) + 64);
+    cur_timing = t;
+    cfg.timing = t;
+    history_span = 4 *
+        (tv(t.t_xsr) + tv(t.t_rfc_ab) + tv(t.wl) + tv(t.t_wr) + tv(t.rl) + tv(t.t_fc) + 64);
   endtask
 
   task automatic wait_cycles(input int n);
@@ -1091,7 +1139,7 @@ module tb_bank;
     push_seq(CMD_PDX);
     push_seq(CMD_SRX);
     push_seq(CMD_MRW);
-    push_seq(CMD_MRW);
+    push_switch();
     wait_until_idle_seq();
     refresh_on = was_refresh;
     traffic_on = was_on;
@@ -1195,6 +1243,80 @@ module tb_bank;
              name, m_pde_cycle, m_clear_cycle, m_pdx_time, m_pdx_due, m_srx_time, m_srx_due);
     if (m_pdx_time < 4 * m_clear_cycle || m_srx_time < m_pdx_time)
       fail("PDX and SRX did not follow the clear");
+  endtask
+
+  // One kind of request is raised as soon as the switching MRW is seen. It
+  // must wait out tFC, and with a window long enough for the request to reach
+  // the arbiter it must issue within a few CK of the window's end.
+  typedef enum int {
+    HELD_URGENT_REFRESH,
+    HELD_ACT,
+    HELD_PDE,
+    HELD_SEQUENCE,
+    NUM_HELD
+  } held_e;
+
+  task automatic switch_case(input held_e kind);
+    int     n;
+    longint earliest;
+    m_switch_time = -1;
+    push_switch();
+    n = 0;
+    while (m_switch_time < 0 && n < REQ_TIMEOUT) begin
+      @(negedge clk);
+      n++;
+    end
+    if (m_switch_time < 0) begin
+      fail("switching MRW did not issue");
+      return;
+    end
+
+    case (kind)
+      HELD_URGENT_REFRESH: begin
+        ref_wanted_bank   = BANK_W'($urandom_range(NUM_BANKS - 1));
+        ref_wanted_urgent = 1;
+        ref_bank_wanted   = 1;
+      end
+      HELD_ACT: traffic_on = 1;
+      HELD_PDE: refr.pd_req = 1'b1;
+      default: begin
+        seq_back_to_back = 1;
+        push_seq(CMD_PREA);
+        push_seq(CMD_MRR);
+      end
+    endcase
+
+    n = 0;
+    while (m_after_switch < 0 && n < REQ_TIMEOUT) begin
+      @(negedge clk);
+      n++;
+    end
+    earliest = m_switch_time + gap_max(tv(cur_timing.t_fc), tv(cur_timing.t_mrw));
+    $display("  %s, tFC %0d: switch at CK %0d, next command at CK %0d", kind.name(),
+             cur_timing.t_fc, m_switch_time, m_after_switch);
+    if (m_after_switch < 0) fail($sformatf("no command after the switch in %s", kind.name()));
+    else if (cur_timing.t_fc >= 32 && m_after_switch > earliest + SWITCH_SLACK)
+      fail($sformatf(
+           "%s: first command at CK %0d, tFC allows CK %0d", kind.name(), m_after_switch, earliest
+           ));
+    n_switch_cases++;
+
+    case (kind)
+      HELD_URGENT_REFRESH: wait_refresh_done();
+      HELD_ACT:            drain();
+      HELD_PDE: begin
+        wait_power(PWR_PD);
+        refr.pd_req   = 1'b0;
+        refr.wake_req = 1'b1;
+        wait_power(PWR_ACTIVE);
+        refr.wake_req = 1'b0;
+      end
+      default: begin
+        wait_until_idle_seq();
+        seq_back_to_back = 0;
+      end
+    endcase
+    wait_cycles(20);
   endtask
 
   task automatic measure_window(input int warmup, input int length);
@@ -1385,6 +1507,18 @@ module tb_bank;
     end
   endtask
 
+  task automatic phase_switch_window();
+    $display("phase: requests raised inside tFC of a set-point switch");
+    set_mixed();
+    cfg.gcfg.page_idle = 16'd8;
+    for (int k = 0; k < 3; k++) begin
+      do_reset(timing_switch((k == 0) ? 161 : ((k == 1) ? 45 : 6)));
+      ref_manual = 1;
+      for (int kind = 0; kind < NUM_HELD; kind++) switch_case(held_e'(kind));
+      ref_manual = 0;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1402,6 +1536,7 @@ module tb_bank;
     n_issued_entries   = 0;
     n_seq_acks         = 0;
     n_ref_acks         = 0;
+    n_switch_cases     = 0;
     rst_n              = 1'b0;
     cfg.gcfg           = '0;
     cfg.timing         = timing_a();
@@ -1419,6 +1554,7 @@ module tb_bank;
     phase_sequential(1);
     phase_sequential(NUM_BANKS);
     phase_clear_in_park();
+    phase_switch_window();
 
     $display("commands: ACT %0d RD %0d WR %0d PRE %0d PREA %0d REFPB %0d REFAB %0d MRW %0d MRR %0d",
              n_cmd[CMD_ACT], n_cmd[CMD_RD], n_cmd[CMD_WR], n_cmd[CMD_PRE], n_cmd[CMD_PREA],
@@ -1427,7 +1563,8 @@ module tb_bank;
              n_cmd[CMD_PDE], n_cmd[CMD_PDX]);
     $display("entries issued %0d, sequence acks %0d, refresh acks %0d", n_issued_entries,
              n_seq_acks, n_ref_acks);
-    if (n_issued_entries == 0 || n_seq_acks == 0 || n_ref_acks == 0) fail("a check never ran");
+    if (n_issued_entries == 0 || n_seq_acks == 0 || n_ref_acks == 0 || n_switch_cases == 0)
+      fail("a check never ran");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
     $finish;

@@ -138,8 +138,9 @@ module fsc_env
   assign seq.mrr_data  = mrr_addr ^ 8'h5a;
   assign drained_now   = seq.sched_empty && !(|seq.port_busy) && !seq.phy_busy;
 
-  function automatic string command_text(lx_cmd_e cmd, logic [7:0] addr, logic [7:0] data);
-    if (cmd == CMD_MRW) return $sformatf("MRW %02h %02h", addr, data);
+  function automatic string command_text(lx_cmd_e cmd, logic [7:0] addr, logic [7:0] data,
+                                         logic switch_flag);
+    if (cmd == CMD_MRW) return $sformatf("MRW %02h %02h%s", addr, data, switch_flag ? " tFC" : "");
     if (cmd == CMD_MRR) return $sformatf("MRR %02h", addr);
     return cmd.name();
   endfunction
@@ -172,7 +173,7 @@ module fsc_env
         pwr         <= idle_target;
       end
       if (seq.cmd_req && seq.cmd_ack) begin
-        log.push_back(command_text(seq.cmd, seq.cmd_mr_addr, seq.cmd_mr_data));
+        log.push_back(command_text(seq.cmd, seq.cmd_mr_addr, seq.cmd_mr_data, seq.cmd_switch));
         ack_wait <= $urandom_range(0, ack_max);
         if (!dram_reset_n) fail($sformatf("%s with DRAM reset low", seq.cmd.name()));
         case (seq.cmd)

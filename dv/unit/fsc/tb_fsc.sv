@@ -274,8 +274,10 @@ module tb_fsc;
     return value;
   endfunction
 
-  function automatic string mrw_text(logic [7:0] addr, logic [7:0] data);
-    return $sformatf("MRW %02h %02h", addr, data);
+  // A descriptor write that changes the operating select is marked, because
+  // the bank unit holds every command for tFC after it
+  function automatic string mrw_text(logic [7:0] addr, logic [7:0] data, bit switch_op = 1'b0);
+    return $sformatf("MRW %02h %02h%s", addr, data, switch_op ? " tFC" : "");
   endfunction
 
   // An MRW from a list or firmware, with the descriptor rule
@@ -283,14 +285,14 @@ module tb_fsc;
                                    input logic [7:0] data, input bit wr, input bit op);
     if (addr == SP_ADDR) begin
       m.desc = data;
-      q.push_back(mrw_text(addr, with_selects(data, wr, op)));
+      q.push_back(mrw_text(addr, with_selects(data, wr, op), op != m.op));
     end else begin
       q.push_back(mrw_text(addr, data));
     end
   endfunction
 
   function automatic void push_desc(ref string q[$], ref model_t m, input bit wr, input bit op);
-    q.push_back(mrw_text(SP_ADDR, with_selects(m.desc, wr, op)));
+    q.push_back(mrw_text(SP_ADDR, with_selects(m.desc, wr, op), op != m.op));
   endfunction
 
   function automatic void push_list(ref string q[$], ref model_t m, input lx_point_t t,
