@@ -1,0 +1,59 @@
+# =============================================================================
+# dv.mk : top-level testbench build and tests
+# =============================================================================
+
+TOP_DIR      := $(BUILD)/top
+TOP_BIN      := $(TOP_DIR)/Vtb_dmc
+TOP_SWITCHES ?= 20
+TOP_SRCS     := $(wildcard rtl/*.sv rtl/*.f rtl/chk/*.sv rtl/chk/*.f rtl/sim/*.sv rtl/sim/*.f \
+                  dv/models/*.sv dv/models/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/tests/*.svh)
+
+# Test and its fixed seed
+TOP_CASES    := random:11 same_address:12 id_order:13 rmw_one_bank:14 starve:15 \
+                same_cycle:16 refresh_reads:17 strobes:18 errors:19 reset:20 fw_mr:21 \
+                util_rd:22 util_mix:23 util_seq:24 dvfs_basic:31 dvfs_abort:32 \
+                dvfs_refresh_limit:33 dvfs_corner:34 dvfs_overhead:35 dvfs_stress:36
+
+top_seed      = $(patsubst $(1):%,%,$(filter $(1):%,$(TOP_CASES)))
+top_plusargs  = $(if $(filter dvfs_stress,$(1)),+SWITCHES=$(TOP_SWITCHES))
+
+.PHONY: top-build top-dvfs_1000
+
+top-build: $(TOP_BIN)
+
+$(TOP_BIN): $(TOP_SRCS)
+	@mkdir -p $(TOP_DIR)
+	$(VERILATOR) $(VFLAGS) --timescale 1ps/1ps -f $(RTL_F) -f $(CHK_F) -f $(SIM_F) \
+	  -f dv/models/models.f -f dv/tb/tb.f --top-module tb_dmc -Mdir $(TOP_DIR) -o Vtb_dmc \
+	  > $(TOP_DIR)/build.log 2>&1 || { tail -30 $(TOP_DIR)/build.log; exit 1; }
+
+# Cases listed as known issues in the README run and report, but do not fail
+# the target. Every other case must pass.
+TOP_KNOWN    := $(strip $(shell sed -n 's/^known: *//p' dv/tests/cases/known_issues.txt 2>/dev/null))
+
+# Every case runs, then the target fails if any case failed
+top: $(TOP_BIN)
+	@failed=""; passed=0; known=0; \
+	for entry in $(TOP_CASES); do \
+	  name=$${entry%%:*}; \
+	  if $(MAKE) --no-print-directory top-$$name; then passed=$$((passed + 1)); \
+	  elif echo " $(TOP_KNOWN) " | grep -q " $$name "; then known=$$((known + 1)); \
+	    echo "$$name: known issue, not counted"; \
+	  else failed="$$failed $$name"; fi; \
+	done; \
+	count=$$(echo "$$failed" | wc -w); \
+	echo "top: $$passed passed, $$count failed, $$known known issues"; \
+	[ -z "$$failed" ]
+
+top-dvfs_1000: $(TOP_BIN)
+	$(TOP_BIN) +TEST=dvfs_stress +SWITCHES=1000 +verilator+seed+$(call top_seed,dvfs_stress) \
+	  +verilator+rand+reset+2 > $(TOP_DIR)/dvfs_1000.log 2>&1; \
+	  grep -E "^(TEST|dvfs_stress)" $(TOP_DIR)/dvfs_1000.log
+	@grep -q "^TEST PASSED" $(TOP_DIR)/dvfs_1000.log
+
+top-%: $(TOP_BIN)
+	@$(TOP_BIN) +TEST=$* $(call top_plusargs,$*) +verilator+seed+$(call top_seed,$*) \
+	  +verilator+rand+reset+2 > $(TOP_DIR)/$*.log 2>&1; \
+	  echo "$*: $$(grep -E '^TEST (PASSED|FAILED)' $(TOP_DIR)/$*.log | tail -1)"
+	@grep -q "^TEST PASSED" $(TOP_DIR)/$*.log || \
+	  { grep -m 10 -E "ERROR|%Error" $(TOP_DIR)/$*.log; exit 1; }

@@ -1,0 +1,6 @@
++incdir+dv/tb
++incdir+dv/tests
+dv/tb/lx_tb_pkg.sv
+dv/tb/lx_axi_if.sv
+dv/tb/lx_apb_if.sv
+dv/tb/tb_dmc.sv

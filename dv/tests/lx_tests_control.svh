@@ -1,0 +1,294 @@
+// =============================================================================
+// lx_tests_control.svh : error, reset and firmware command tests
+// =============================================================================
+
+// Sticky status, checked against the interrupt pins a few cycles later
+task automatic expect_status(int inst, int bit_index, bit expected, string what);
+  bit [31:0] status;
+  reg_read(inst, REG_IRQ_STATUS, status);
+  if (status[bit_index] != expected)
+    lx_error($sformatf(
+             "i%0d IRQ_STATUS[%0d] (%s) is %0b after %s, status %08h",
+             inst,
+             bit_index,
+             what,
+             status[bit_index],
+             what,
+             status
+             ));
+endtask
+
+task automatic expect_irq_error(int inst, bit expected, string what);
+  wait_cycles(4);
+  if (irq_error[inst] !== expected)
+    lx_error($sformatf("i%0d irq_error_o is %0b after %s", inst, irq_error[inst], what));
+endtask
+
+task automatic clear_status(int inst, bit [31:0] bits);
+  bit [31:0] status;
+  reg_write(inst, REG_IRQ_STATUS, bits);
+  reg_read(inst, REG_IRQ_STATUS, status);
+  if ((status & bits) != 0)
+    lx_error($sformatf("i%0d IRQ_STATUS %08h after clearing %08h", inst, status, bits));
+endtask
+
+// One 64-byte burst on a port, waiting for it to finish
+task automatic one_burst(int inst, int port, bit write, bit [AXI_ADDR_W-1:0] addr,
+                         output lx_axi_txn txn);
+  lx_traffic gen = new();
+  txn                   = new();
+  txn.write             = write;
+  txn.id                = AXI_ID_W'($urandom_range(AXI_IDS - 1));
+  txn.addr              = addr;
+  txn.size              = 3'd4;
+  txn.len               = 8'd3;
+  txn.burst             = AXI_INCR;
+  gen.random_strobe_pct = 0;
+  if (write) gen.fill(txn);
+  masters[inst][port].push(txn);
+  wait_idle(1 << inst, 20000);
+endtask
+
+function automatic bit [31:0] bit_mask(int index);
+  return 32'h1 << index;
+endfunction
+
+// ---------------------------------------------------------------------------
+// errors
+// ---------------------------------------------------------------------------
+task automatic test_errors();
+  lx_traffic        gen = new();
+  lx_axi_txn        txn;
+  bit        [31:0] old_count;
+  bit        [31:0] new_count;
+  bit        [31:0] data;
+  int               bad_offset;
+  start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
+  set_backpressure(LEADER, 90, 5);
+  gen.row_count  = 4;
+  gen.beyond_pct = 0;
+  run_ports(LEADER, gen, 40);
+  wait_idle(2'b01);
+  clear_status(LEADER, bit_mask(ST_INIT_DONE));
+  expect_irq_error(LEADER, 1'b0, "bring-up");
+
+  // Beyond capacity, every port, read and write
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    one_burst(LEADER, port, 1'b1, 32'h4000_0000 + 32'(port) * 32'h0100_0040, txn);
+    if (txn.done_time < 0) lx_error("write beyond capacity got no B");
+    one_burst(LEADER, port, 1'b0, 32'hffff_ff00 - 32'(port) * 32'h40, txn);
+    if (txn.done_time < 0) lx_error("read beyond capacity got no R");
+  end
+  if (refs[LEADER].decerr_reads != NUM_PORTS || refs[LEADER].decerr_writes != NUM_PORTS)
+    lx_error($sformatf(
+             "%0d DECERR reads and %0d writes seen, %0d each expected",
+             refs[LEADER].decerr_reads,
+             refs[LEADER].decerr_writes,
+             NUM_PORTS
+             ));
+  expect_status(LEADER, ST_DECERR, 1'b1, "DECERR");
+  expect_irq_error(LEADER, 1'b1, "DECERR");
+
+  // Masked error bits leave the pin low but the status set
+  reg_write(LEADER, REG_IRQ_ERROR_MASK, ~bit_mask(ST_DECERR) & ST_ERROR_BITS);
+  expect_irq_error(LEADER, 1'b0, "masking DECERR");
+  reg_write(LEADER, REG_IRQ_ERROR_MASK, ST_ERROR_BITS);
+  clear_status(LEADER, bit_mask(ST_DECERR));
+  expect_irq_error(LEADER, 1'b0, "clearing DECERR");
+
+  // Missing read data: one chunk answered SLVERR with zero data
+  one_burst(LEADER, 0, 1'b1, 32'h0001_2340, txn);
+  reg_read(LEADER, REG_CNT_RDERR, old_count);
+  refs[LEADER].slverr_allowed = 1'b1;
+  chan_inject(LEADER, FAULT_MISSING);
+  one_burst(LEADER, 1, 1'b0, 32'h0001_2340, txn);
+  if (txn.slverr_beats != txn.beats())
+    lx_error($sformatf(
+             "missing data answered with %0d SLVERR beats of %0d", txn.slverr_beats, txn.beats()));
+  expect_status(LEADER, ST_RD_MISSING, 1'b1, "missing read data");
+  expect_irq_error(LEADER, 1'b1, "missing read data");
+  reg_read(LEADER, REG_CNT_RDERR, new_count);
+  if (new_count != old_count + 1)
+    lx_error($sformatf("CNT_RDERR %0d after one missing burst, was %0d", new_count, old_count));
+  clear_status(LEADER, bit_mask(ST_RD_MISSING));
+
+  // Late read data: missing, then its phases arrive with nothing outstanding
+  chan_inject(LEADER, FAULT_LATE);
+  one_burst(LEADER, 2, 1'b0, 32'h0001_2340, txn);
+  wait_cycles(4 * RD_WINDOW);
+  if (txn.slverr_beats != txn.beats())
+    lx_error($sformatf(
+             "late data answered with %0d SLVERR beats of %0d", txn.slverr_beats, txn.beats()));
+  expect_status(LEADER, ST_RD_MISSING, 1'b1, "late read data");
+  expect_status(LEADER, ST_RD_UNEXPECTED, 1'b1, "late read data");
+  refs[LEADER].slverr_allowed = 1'b0;
+  clear_status(LEADER, bit_mask(ST_RD_MISSING) | bit_mask(ST_RD_UNEXPECTED));
+  expect_irq_error(LEADER, 1'b0, "clearing read errors");
+
+  // Stray read data with no read outstanding
+  reg_read(LEADER, REG_CNT_RDERR, old_count);
+  chan_inject(LEADER, FAULT_STRAY);
+  wait_cycles(10);
+  expect_status(LEADER, ST_RD_UNEXPECTED, 1'b1, "stray read data");
+  expect_irq_error(LEADER, 1'b1, "stray read data");
+  reg_read(LEADER, REG_CNT_RDERR, new_count);
+  if (new_count != old_count + 1)
+    lx_error($sformatf("CNT_RDERR %0d after one stray burst, was %0d", new_count, old_count));
+  clear_status(LEADER, bit_mask(ST_RD_UNEXPECTED));
+
+  // Reads after the faults return the right data
+  one_burst(LEADER, 0, 1'b0, 32'h0001_2340, txn);
+  run_ports(LEADER, gen, 40);
+  wait_idle(2'b01);
+
+  // Unmapped APB addresses
+  apbs[LEADER].read(12'h074, data, 1'b1);
+  apbs[LEADER].write(12'h0fc, 32'h1234_5678, 1'b1);
+  apbs[LEADER].read(12'h3fc, data, 1'b1);
+  for (bad_offset = 0; bad_offset < int'(TAB_STRIDE); bad_offset += 4)
+    if (!table_offset_valid(bad_offset)) break;
+  apbs[LEADER].write(TAB_BASE + APB_ADDR_W'(bad_offset), 32'h0, 1'b1);
+  apbs[LEADER].read(TAB_BASE + TAB_STRIDE + APB_ADDR_W'(bad_offset), data, 1'b1);
+  expect_status(LEADER, ST_APB_ERR, 1'b1, "PSLVERR");
+  expect_irq_error(LEADER, 1'b1, "PSLVERR");
+  clear_status(LEADER, bit_mask(ST_APB_ERR));
+  expect_irq_error(LEADER, 1'b0, "clearing APB_ERR");
+  apbs[LEADER].read_check(REG_ID, ID_VALUE);
+endtask
+
+// ---------------------------------------------------------------------------
+// reset
+// ---------------------------------------------------------------------------
+task automatic test_reset();
+  lx_traffic        gen = new();
+  lx_axi_txn        txn;
+  bit        [31:0] data;
+  start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
+  set_backpressure(LEADER, 80, 10);
+  gen.row_count   = 8;
+  gen.block_count = 8;
+  gen.beyond_pct  = 1;
+
+  for (int round = 0; round < 2; round++) begin
+    // Reset in mid-traffic
+    stream_stop = 1'b0;
+    fork
+      stream(LEADER, 0, gen, 1'b1, 16);
+      stream(LEADER, 1, gen, 1'b0, 16);
+      stream(LEADER, 2, gen, $urandom_range(1), 16);
+    join_none
+    wait_cycles(1500 + 700 * round);
+    stream_stop = 1'b1;
+    reset_dut(8 + 5 * round);
+
+    // APB access in the first cycle after reset
+    apbs[LEADER].read(REG_ID, data, 1'b0, 1'b1);
+    if (data != ID_VALUE) lx_error($sformatf("ID %08h in the first access after reset", data));
+    apbs[LEADER].read(REG_STATE, data);
+    if (data[0] || data[10])
+      lx_error($sformatf("STATE %08h after reset, initialization not expected", data));
+
+    // Addresses wait at the ports from before INIT, so one is presented in
+    // the first cycle after INIT_DONE.
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      masters[LEADER][port].enabled = 1'b1;
+      masters[LEADER][port].push(gen.make(port != 1));
+      masters[LEADER][port].push(gen.make(port == 1));
+    end
+    bring_up(2'b01, 0);
+
+    // APB read data may lag the state by a cycle, so an address accepted at
+    // the edge that sampled a STATE without INIT_DONE is allowed.
+    for (int port = 0; port < NUM_PORTS; port++)
+    if (masters[LEADER][port].first_accept_time >= 0 &&
+            masters[LEADER][port].first_accept_time < fws[LEADER].not_done_time)
+      lx_error($sformatf(
+               "port %0d accepted an address at %0d ps, STATE read at %0d ps had no INIT_DONE",
+               port,
+               masters[LEADER][port].first_accept_time,
+               fws[LEADER].not_done_time
+               ));
+    wait_idle(2'b01);
+    run_ports(LEADER, gen, 60);
+    wait_idle(2'b01);
+  end
+endtask
+
+// ---------------------------------------------------------------------------
+// fw_mr
+// ---------------------------------------------------------------------------
+localparam logic [MR_W-1:0] FREE_MR = 8'd4;
+
+task automatic mr_command(int inst, bit read, logic [MR_W-1:0] addr, logic [MR_W-1:0] value);
+  bit [31:0] data;
+  reg_write(inst, REG_MRCMD, 32'h8000_0000 | (32'(read) << 16) | (32'(value) << 8) | 32'(addr));
+  apbs[inst].poll(REG_MRCMD, 32'h8000_0000, 32'h0, 2000, data);
+  reg_read(inst, REG_STATE, data);
+  if (data[9]) lx_error($sformatf("STATE.MR_BUSY still set: %08h", data));
+  expect_status(inst, ST_MR_DONE, 1'b1, read ? "MRR" : "MRW");
+  clear_status(inst, bit_mask(ST_MR_DONE));
+endtask
+
+function automatic int traced_mrw(int inst, logic [MR_W-1:0] addr, output logic [MR_W-1:0] data);
+  int found = 0;
+  foreach (trace[inst][i]) begin
+    if (trace[inst][i].cmd == CMD_MRW && trace[inst][i].mr_addr == int'(addr)) begin
+      found++;
+      data = MR_W'(trace[inst][i].mr_data);
+    end
+  end
+  return found;
+endfunction
+
+task automatic test_fw_mr();
+  lx_traffic            gen = new();
+  bit        [    31:0] data;
+  logic      [MR_W-1:0] seen;
+  logic      [MR_W-1:0] expected;
+  start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
+  set_backpressure(LEADER, 90, 10);
+  gen.row_count = 4;
+  stream_stop   = 1'b0;
+  fork
+    stream(LEADER, 0, gen, 1'b1, 8);
+    stream(LEADER, 1, gen, 1'b0, 8);
+  join_none
+  wait_cycles(300);
+
+  // MRW under traffic, then MRR of the same register
+  trace[LEADER].delete();
+  trace_on[LEADER] = 1'b1;
+  mr_command(LEADER, 1'b0, FREE_MR, 8'h5a);
+  if (traced_mrw(LEADER, FREE_MR, seen) != 1 || seen != 8'h5a)
+    lx_error($sformatf("MRW of MR%0d not seen once with 0x5a on the PHY", FREE_MR));
+  mr_command(LEADER, 1'b1, FREE_MR, 8'h00);
+  reg_read(LEADER, REG_MRRDATA, data);
+  if (data[7:0] != 8'h5a) lx_error($sformatf("MRRDATA %02h, expected 5a", data[7:0]));
+
+  // The descriptor register keeps its select bits on the active set (0)
+  expected = 8'h3c;
+  mr_command(LEADER, 1'b0, SP_ADDR, expected | 8'(1 << SP_WR_BIT) | 8'(1 << SP_OP_BIT));
+  if (traced_mrw(LEADER, SP_ADDR, seen) != 1 || seen != expected)
+    lx_error($sformatf("MRW of the descriptor sent %02h, expected %02h", seen, expected));
+  mr_command(LEADER, 1'b1, SP_ADDR, 8'h00);
+  reg_read(LEADER, REG_MRRDATA, data);
+  if (data[7:0] != expected)
+    lx_error($sformatf("MRRDATA of the descriptor %02h, expected %02h", data[7:0], expected));
+  trace_on[LEADER] = 1'b0;
+
+  // A second MRW and MRR with another value
+  mr_command(LEADER, 1'b0, FREE_MR, 8'ha7);
+  mr_command(LEADER, 1'b1, FREE_MR, 8'h00);
+  reg_read(LEADER, REG_MRRDATA, data);
+  if (data[7:0] != 8'ha7) lx_error($sformatf("MRRDATA %02h, expected a7", data[7:0]));
+
+  // Delay-code read of the active point
+  reg_write(LEADER, REG_DLYCMD, 32'h8000_0000 | 32'd2);
+  apbs[LEADER].poll(REG_DLYCMD, 32'h8000_0000, 32'h0, 200, data);
+  reg_read(LEADER, REG_DLYDATA, data);
+  if (data[7:0] != DLY_CODE[0][2])
+    lx_error($sformatf("DLYDATA %02h, expected %02h", data[7:0], DLY_CODE[0][2]));
+
+  stream_stop = 1'b1;
+  wait_idle(2'b01);
+endtask
