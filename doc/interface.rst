@@ -82,8 +82,8 @@ of ``lx_pkg``. ``sN`` stands for ``s0``, ``s1`` and ``s2``.
    ``paddr``                   in    12     APB4 address
    ``psel``, ``penable``,      in    1      APB4 control
    ``pwrite``
-   ``pwdata``, ``pstrb``,      in    32,4,3 APB4 write data, strobes, protection
-   ``pprot``
+   ``pwdata``, ``pstrb``,      in    \-     APB4 write data (32), strobes (4),
+   ``pprot``                                protection (3)
    ``prdata``                  out   32     APB4 read data
    ``pready``, ``pslverr``     out   1      APB4 response
    ``irq_event_o``             out   1      Level, masked sticky event bits
@@ -598,15 +598,15 @@ bits replaced as listed below.
 
 .. table:: Select bits written to the descriptor register
 
-   ===========================================  ============  ================
-   Write                                        Write select  Operating select
-   ===========================================  ============  ================
-   Initialization                               0             0
-   Pre-stage and switch-list writes of a change New set       Old set
-   Final descriptor write of a change           New set       New set
-   Descriptor write after an abort              Active set    Active set
-   Firmware MRW                                 Active set    Active set
-   ===========================================  ============  ================
+   =============================================  ============  ================
+   Write                                          Write select  Operating select
+   =============================================  ============  ================
+   Initialization                                 0             0
+   Pre-stage and switch-list writes of a change   New set       Old set
+   Final descriptor write of a change             New set       New set
+   Descriptor write after an abort                Active set    Active set
+   Firmware MRW                                   Active set    Active set
+   =============================================  ============  ================
 
 9. Initialization and frequency change
 =====================================

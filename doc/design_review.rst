@@ -1,0 +1,140 @@
+=====================
+Largs-DMC plan review
+=====================
+
+1. Method
+=========
+
+The plan of the block was read by reviewers who had not written it and had only
+the requirements and the plan. They worked concrete cases through it, such as
+operations meeting on one state, full queues, and errors or resets in
+mid-operation, and recomputed its budgets. Each fault they could show is listed
+below with its failing case, its severity, the fix now in the specification and
+the test or run that covers it. A second reading of the plan raised the cases of
+section 3.
+
+2. First review
+===============
+
+The findings of the first review are listed below.
+
+.. list-table:: First review findings
+   :header-rows: 1
+   :widths: 6 34 9 30 21
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - One port fills its write buffer while two ports keep reads queued and the queued writes stay below the high watermark, so the writer hangs
+     - Serious
+     - Entries over the age cap issue in either mode, and a full write buffer turns the mode to write
+     - ``starve`` top test, R1 cases of the scheduler unit test, Murphi pipeline model
+   * - R2
+     - Writes that depend on older reads reach the high watermark, no write is eligible and no read is a candidate
+     - Serious
+     - A read that a queued write depends on issues in either mode, and the mode turns when its direction has no eligible entry
+     - ``rmw_one_bank`` top test, R2 case of the scheduler unit test, Murphi pipeline model
+   * - R3
+     - A read admitted to block A in the cycle that the write to A issues depends on a freed entry
+     - Serious
+     - The compare leaves out the entry issuing in that cycle, and the new entry's column is cleared
+     - ``same_cycle`` top test, R3 case of the scheduler unit test, queue ordering proof
+   * - R4
+     - Two PRE 2 CK apart in one cycle break tPPD, a REFPB and an ACT 2 CK apart break tRRD
+     - Serious
+     - A tPPD counter, and the second command of a cycle is checked against the first by the same rules
+     - ``refresh_reads`` top test with the channel model's pair checks, bank unit test
+   * - R5
+     - A write with no strobes set issues no command and never gets its B, blocking every later B
+     - Serious
+     - B is sent when every beat is in and every command it makes, possibly none, is queued
+     - ``strobes`` top test, port unit test
+   * - R6
+     - A change or firmware command in idle power-down or self-refresh issues PREA with CKE low
+     - Serious
+     - Sequence and firmware commands wake the channel      ` first and idle entry is blocked meanwhile
+     - `fw_mr`` top test, fsc unit test; changes from idle power states not yet run
+   * - R7
+     - After an edit of the current point's shadow table, an abort reloads the edited timings
+     - Serious
+     - Loading comes after every handshake has succeeded, so an abort never reloads
+     - ``dvfs_abort`` top test (fails)
+   * - R8
+     - The follower times out on its own during a long PMIC ramp and resumes under a clock change
+     - Serious
+     - A parked follower waits only for go, abort or fatal, and every change carries a tag
+     - ``dvfs_abort`` (fails), fsc unit test
+   * - R9
+     - Refresh debt passes its limit around a change
+     - Serious
+     - Refresh at its limit outranks sequence commands, and REFAB brings the debt to the limit less eight
+     - ``dvfs_refresh_limit`` (fails)
+   * - R10
+     - The rank stage did a 32-way rank and select in one 2.5 ns cycle
+     - Serious
+     - Separate rank and select stages                      `
+     - `make synth``
+   * - R11
+     - The slot-arbiter loop could not close in one cycle
+     - Serious
+     - One four-CK and one two-CK command a cycle, with allowed flags computed a cycle ahead
+     - ``make synth``
+   * - R12
+     - The overhead figure rested on a drain exclusion that the testbench could not observe
+     - Serious
+     - Overhead measured at the ports from the later of the request and the last drained data beat
+     - ``dvfs_overhead`` top test (fails)
+   * - R13
+     - Six 64 x 128 arrays as flops would be about 100,000 cells
+     - Serious
+     - Two 64 x 64 register-file macros per array through ``lx_ram_1r1w``
+     - ``make synth`` and the RAM model in every simulation
+   * - R14
+     - The BL16 random-stream limit was stated as 80 %
+     - Minor
+     - Corrected to 50 %
+     - None needed
+
+3. Second reading
+=================
+
+The cases below were raised on the plan by reading it. Each was settled in the
+specification as stated.
+
+.. list-table:: Second reading cases
+   :header-rows: 1
+   :widths: 6 34 9 30 21
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A follower's done arrives after the peer timeout once both instances run the new point, and the undo returns the clock under live traffic
+     - Serious
+     - Go is the commit point. A late done sets DONE_LATE   f and the change completes
+     - sc unit test (late done)
+   * - S2
+     - An acknowledge that crosses the handshake timeout leaves the voltage or clock changed but recorded as unchanged
+     - Serious
+     - After withdrawing, the synchronized acknowledge is   f watched for a second timeout. If it rises, the handshake is undone as a completed one
+     - sc unit test (late acknowledge)
+   * - S3
+     - Self-refresh is entered again with no refresh since the last exit
+     - Serious
+     - One REFAB or a full REFPB round between every SRX and the next SRE, checked by the channel model
+     - Channel model rule, refresh unit test
+   * - S4
+     - After a reset the boot point need not match the clock and voltage that still run
+     - Serious
+     - The system restores the boot voltage and clock       C before reset ends. Firmware boots with that point
+     - lock and PMIC models return to boot values at reset in the ``reset`` top test
+   * - S5
+     - After an abort that followed pre-staging, firmware MR writes go to the inactive set point
+     - Serious
+     - The abort writes the descriptor register with both   f selects on the active set
+     - sc unit test (abort after pre-stage)
