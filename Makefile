@@ -26,9 +26,11 @@ ci: lint elab test top-dvfs_1000 formal mutants
 # -----------------------------------------------------------------------------
 # Lint and elaboration
 # -----------------------------------------------------------------------------
+# slang waiver: case statements over the command enum cover the rest with a
+# default branch on purpose, so case-enum-explicit is off.
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(SIM_F) --top-module lx_dmc rtl/lint_waivers.vlt
-	slang --top lx_dmc -f $(RTL_F) -f $(SIM_F) -Weverything -Wno-unused -Wno-padding --error-limit 20
+	slang --top lx_dmc -f $(RTL_F) -f $(SIM_F) -Weverything -Wno-unused -Wno-case-enum-explicit --error-limit 20
 
 elab:
 	@mkdir -p $(BUILD)/elab

@@ -23,13 +23,11 @@ package lx_pkg;
   localparam int COL_W = 10;
   localparam int CCOL_W = 6;
   localparam int BLOCK_W = CCOL_W - 1;
-  localparam int BYTE_OFS_W = 5;
 
   localparam int NUM_SLOTS = 16;
   localparam int SLOT_W = 4;
   localparam int BEATS_PER_SLOT = 4;
   localparam int BEAT_W = 2;
-  localparam int BUF_ADDR_W = SLOT_W + BEAT_W;
 
   localparam int QDEPTH = 32;
   localparam int QIDX_W = 5;
