@@ -28,6 +28,7 @@ package lx_pkg;
   localparam int SLOT_W = 4;
   localparam int BEATS_PER_SLOT = 4;
   localparam int BEAT_W = 2;
+  localparam int BUF_ADDR_W = SLOT_W + BEAT_W;
 
   localparam int QDEPTH = 32;
   localparam int QIDX_W = 5;
