@@ -61,12 +61,12 @@ The findings of the first review are listed below.
      - After an edit of the current point's shadow table, an abort reloads the edited timings
      - Serious
      - Loading comes after every handshake has succeeded, so an abort never reloads
-     - ``dvfs_abort`` top test (fails)
+     - ``dvfs_abort`` top test
    * - R8
      - The follower times out on its own during a long PMIC ramp and resumes under a clock change
      - Serious
      - A parked follower waits only for go, abort or fatal, and every change carries a tag
-     - ``dvfs_abort`` (fails), fsc unit test
+     - ``dvfs_abort`` top test, fsc unit test
    * - R9
      - Refresh debt passes its limit around a change
      - Serious

@@ -31,12 +31,12 @@ $(TOP_BIN): $(TOP_SRCS)
 # the target. Every other case must pass.
 TOP_KNOWN    := $(strip $(shell sed -n 's/^known: *//p' dv/tests/cases/known_issues.txt 2>/dev/null))
 
-# Every case runs, then the target fails if any case failed
+# Every case runs on one build, then the target fails if any case failed
 top: $(TOP_BIN)
 	@failed=""; passed=0; known=0; \
 	for entry in $(TOP_CASES); do \
 	  name=$${entry%%:*}; \
-	  if $(MAKE) --no-print-directory top-$$name; then passed=$$((passed + 1)); \
+	  if $(MAKE) --no-print-directory top-run-$$name; then passed=$$((passed + 1)); \
 	  elif echo " $(TOP_KNOWN) " | grep -q " $$name "; then known=$$((known + 1)); \
 	    echo "$$name: known issue, not counted"; \
 	  else failed="$$failed $$name"; fi; \
@@ -52,6 +52,10 @@ top-dvfs_1000: $(TOP_BIN)
 	@grep -q "^TEST PASSED" $(TOP_DIR)/dvfs_1000.log
 
 top-%: $(TOP_BIN)
+	@$(MAKE) --no-print-directory top-run-$*
+
+# Runs a case on the present build without checking it is up to date
+top-run-%:
 	@$(TOP_BIN) +TEST=$* $(call top_plusargs,$*) +verilator+seed+$(call top_seed,$*) \
 	  +verilator+rand+reset+2 > $(TOP_DIR)/$*.log 2>&1; \
 	  echo "$*: $$(grep -E '^TEST (PASSED|FAILED)' $(TOP_DIR)/$*.log | tail -1)"

@@ -74,7 +74,7 @@ Each names the make target that measured it.
 | Random 64-byte reads, three ports, eight banks, 3200 MT/s, refresh on | at least 70 % | 79.3 %, mean ACT gap 20.2 CK | `make top-util_rd` |
 | 2:1 read-write mix | at least 60 % | 65.8 %, mean ACT gap 22.8 CK | `make top-util_mix` |
 | Sequential streams | at least 90 % | 99.0 % | `make top-util_seq` |
-| Controller overhead of a frequency change, idle | at most 64 cycles | 71 to 95 cycles (missed) | `make top-dvfs_overhead` |
+| Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 31.8 to 71.5 cycles; the idle slow-down (71.0 and 71.5) misses | `make top-dvfs_overhead` |
 | 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes, 59,493 reads and 58,591 writes checked, no error | `make top-dvfs_1000` |
 | Worst setup slack at 400 MHz, slow corner, after synthesis with buffering and wire-load estimates (no placement) | 0 ps or more | +498 ps, about 188,000 cells and 12 `fakeregfile_64x64` macros | `make synth` |
 
@@ -90,9 +90,8 @@ The items below are open. Each test listed stays in the suite.
 | Layout (`make pnr`) | Not run. The design is about 188,000 cells, above the size that the flow routes here in reasonable time, and no reduced-size configuration exists yet |
 | Hold timing and the fast corner | Not checked. `make synth` reports setup at the slow corner only |
 | Coverage target (`make coverage`) | Not built. Line, branch and cover-point coverage are not measured |
-| `dvfs_overhead` fails | The controller overhead of a change, measured at the ports, is 71 to 95 cycles against the 64-cycle target. The delay-code load costs about two cycles a code through the PHY interface register, and the remaining excess is not yet broken down |
-| `dvfs_abort` fails | In the peer-timeout case the change completes where an abort with cause 6 is expected. Not yet analysed |
-| `dvfs_corner` fails | A change at four times the refresh rate is aborted by the peer timeout where it should complete. Not yet analysed |
+| `dvfs_overhead` fails | The idle slow-down from point 0 to point 1 costs 71.0 and 71.5 cycles of controller overhead against the 64-cycle target. The other five cases are 31.8 to 63 cycles. The delay-code load costs about two cycles a code through the PHY interface register, and the rest of the excess is not yet broken down |
+| `dvfs_corner` fails (hang) | In the case with refresh at four times the rate, the leader aborts the change on its peer timeout before the follower has parked. The follower then never resumes admission, and the testbench watchdog ends the test with 36 bursts pending on the follower. The follower's handling of an abort that arrives before it parks is suspected and not yet analysed further |
 | `dvfs_refresh_limit` fails | The test does not bring the refresh debt to the postpone limit under load (it peaks at 8 of 16 units) before it requests the change, so the case of the requirement is not yet reached |
 | Power-state tests at the top level | Idle power-down and self-refresh with bursty traffic, changes requested in idle power states, and firmware MR commands in power states are tested in the refresh and fsc unit testbenches only |
 | Urgency toggled every cycle | A port whose `urgent_i` changes every cycle can stall a bank whose candidates alternate with it. Found by the scheduler pipeline model, no directed test yet |
