@@ -110,7 +110,7 @@ def main():
 
     table = Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else ["id\tunit\tfile\tline\tkind\told\tnew\ttest"]
-    next_id = len(existing)
+    next_id = len([line for line in existing if not line.startswith("#")])
     for row in picked:
         unit, path, number, kind = row.split("\t")
         old = Path(path).read_text().splitlines()[int(number) - 1]

@@ -51,7 +51,7 @@ while IFS=$'\t' read -r id unit file line kind old new test; do
     wait -n
   done
   run_one "$id" "$unit" "$file" "$line" "$old" "$new" "$test" > "$work/$id.result" &
-done < <(tail -n +2 "$table")
+done < <(grep -v "^#" "$table" | tail -n +2)
 wait
 cat "$work"/M*.result | sort > "$summary"
 cat "$summary"

@@ -38,11 +38,12 @@ The commands below run from the repository root.
 
 | Command | What it does |
 |---|---|
-| `make ci` | The test command: `lint`, `elab`, `test` and `formal`, as run by CI |
+| `make ci` | The test command, as run by CI: `lint`, `elab`, `test`, `top-dvfs_1000`, `formal` and `mutants` |
 | `make lint` | Verilator `-Wall` and slang on the shipped file list |
 | `make elab` | Yosys elaboration, failing on a latch, a combinational loop, an undriven or a multiply driven net |
-| `make test` | Unit testbenches and top-level tests |
-| `make formal` | SymbiYosys proofs |
+| `make test` | Unit testbenches and the top-level tests (`make top-<name>` runs one) |
+| `make formal` | SymbiYosys proofs: queue ordering on `lx_sched`, self-refresh only when drained on `lx_fsc` |
+| `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make model` | Murphi models of the ordering protocol and the scheduler pipeline (needs `rumur`, not run in CI) |
 | `make synth` | Synthesis with the OpenROAD flow for ASAP7 and slow-corner timing at 400 MHz (not run in CI) |
 
