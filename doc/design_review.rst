@@ -55,8 +55,8 @@ The findings of the first review are listed below.
    * - R6
      - A change or firmware command in idle power-down or self-refresh issues PREA with CKE low
      - Serious
-     - Sequence and firmware commands wake the channel      ` first and idle entry is blocked meanwhile
-     - `fw_mr`` top test, fsc unit test; changes from idle power states not yet run
+     - Sequence and firmware commands wake the channel first, and idle entry is blocked meanwhile
+     - ``fw_mr`` top test, fsc unit test. Changes from idle power states are not yet run
    * - R7
      - After an edit of the current point's shadow table, an abort reloads the edited timings
      - Serious
@@ -75,8 +75,8 @@ The findings of the first review are listed below.
    * - R10
      - The rank stage did a 32-way rank and select in one 2.5 ns cycle
      - Serious
-     - Separate rank and select stages                      `
-     - `make synth``
+     - Separate rank and select stages
+     - ``make synth``
    * - R11
      - The slot-arbiter loop could not close in one cycle
      - Serious
@@ -116,13 +116,13 @@ specification as stated.
    * - S1
      - A follower's done arrives after the peer timeout once both instances run the new point, and the undo returns the clock under live traffic
      - Serious
-     - Go is the commit point. A late done sets DONE_LATE   f and the change completes
-     - sc unit test (late done)
+     - Go is the commit point. A late done sets DONE_LATE and the change completes
+     - fsc unit test (late done)
    * - S2
      - An acknowledge that crosses the handshake timeout leaves the voltage or clock changed but recorded as unchanged
      - Serious
-     - After withdrawing, the synchronized acknowledge is   f watched for a second timeout. If it rises, the handshake is undone as a completed one
-     - sc unit test (late acknowledge)
+     - After withdrawing, the synchronized acknowledge is watched for a second timeout. If it rises, the handshake is undone as a completed one
+     - fsc unit test (late acknowledge)
    * - S3
      - Self-refresh is entered again with no refresh since the last exit
      - Serious
@@ -131,10 +131,10 @@ specification as stated.
    * - S4
      - After a reset the boot point need not match the clock and voltage that still run
      - Serious
-     - The system restores the boot voltage and clock       C before reset ends. Firmware boots with that point
-     - lock and PMIC models return to boot values at reset in the ``reset`` top test
+     - The system restores the boot voltage and clock before reset ends. Firmware boots with that point
+     - Clock and PMIC models return to boot values at reset in the ``reset`` top test
    * - S5
      - After an abort that followed pre-staging, firmware MR writes go to the inactive set point
      - Serious
-     - The abort writes the descriptor register with both   f selects on the active set
-     - sc unit test (abort after pre-stage)
+     - The abort writes the descriptor register with both selects on the active set
+     - fsc unit test (abort after pre-stage)

@@ -609,7 +609,7 @@ bits replaced as listed below.
    =============================================  ============  ================
 
 9. Initialization and frequency change
-=====================================
+======================================
 
 9.1 Initialization
 ------------------
