@@ -95,4 +95,3 @@ The items below are open. Each test listed stays in the suite.
 | `dvfs_corner` fails (hang) | In the case with refresh at four times the rate, the leader aborts the change on its peer timeout before the follower has parked. The follower then never resumes admission, and the testbench watchdog ends the test with 36 bursts pending on the follower. The follower's handling of an abort that arrives before it parks is suspected and not yet analysed further |
 | `dvfs_refresh_limit` fails | The test does not bring the refresh debt to the postpone limit under load (it peaks at 8 of 16 units) before it requests the change, so the case of the requirement is not yet reached |
 | Power-state tests at the top level | Idle power-down and self-refresh with bursty traffic, changes requested in idle power states, and firmware MR commands in power states are tested in the refresh and fsc unit testbenches only |
-| Urgency toggled every cycle | A port whose `urgent_i` changes every cycle can stall a bank whose candidates alternate with it. Found by the scheduler pipeline model, no directed test yet |
