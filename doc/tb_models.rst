@@ -106,8 +106,9 @@ gap seen.
    ============================  ===========================================================
 
 The rule that REFPB of bank b keeps away any command to bank b for tRFCpb is
-applied to ACT, RD, WR, PRE and REFPB of that bank and to REFAB. PREA, SRE, MRW
-and MRR are not held by it, because they do not name a bank.
+applied to ACT, RD, WR, PRE and REFPB of that bank and to every all-bank command
+(PREA, REFAB, SRE, MRW and MRR). PRE of any bank holds REFAB, SRE, MRW and MRR
+for tRPpb.
 
 1.4 Write and read data
 -----------------------
@@ -161,11 +162,14 @@ from the running point's codes.
 is seen. One unit is added every tREFI >> (3 + log2 of the rate multiplier)
 cycles, with tREFI in cycles of the running point, except in self-refresh. A
 REFPB pays one unit and a REFAB eight. The interval timer is cleared at SRE and
-at SRX. ``set_refresh`` gives the rate code, the postpone and pull-in limits
+at SRX, so the partial interval at entry is dropped and the debt is carried
+unchanged through self-refresh and self-refresh power-down. ``set_refresh`` gives the rate code, the postpone and pull-in limits
 and a slack. The slack (1 unit by default) allows for the phase difference
 between the model's timer and the controller's. A debt above the postpone limit
 plus the slack, or below minus the pull-in limit minus the slack, is reported
 once per excursion. A reset of the DRAM stops the count.
+``clear_debt_extremes`` starts a new record of the highest and lowest debt,
+which are read from ``debt_max`` and ``debt_min``.
 
 1.8 Fault injection
 -------------------
@@ -222,6 +226,8 @@ functions are listed below.
    ``peek_dly(index)``                   Loaded delay code
    ``peek_mr(set, addr)``                Mode register of one set point
    ``command_count(cmd)``                Commands of one kind since time zero
+   ``power_cycles(state)``,              Cycles spent in a power state and entries
+   ``power_entries(state)``              into it since time zero
    ``trace_clear``, ``trace_size``,      Trace access and listing
    ``trace_entry``, ``trace_print``
    ``busy_ck``, ``window_ck``,           Raw figures of the window
@@ -393,7 +399,5 @@ The models leave out the behaviour below.
   received.
 * The PHY command delay, the CA encoding, ODT, ZQ calibration and training are
   not modelled, and no rule outside the command timing rules is checked.
-* tRFCpb does not hold PREA, SRE, MRW or MRR, and PRE of one bank does not hold
-  REFAB or SRE, since the timing rules do not list these pairs.
 * CK are counted in 32 bits, which covers about 1.3 s of simulated time at
   3200 MT/s.

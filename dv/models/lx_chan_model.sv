@@ -491,6 +491,14 @@ module lx_chan_model
     if (!ok) report($sformatf("%s: %s", cur_label(), rule));
   endfunction
 
+  // PRE of any bank and REFPB of any bank hold every all-bank command
+  function automatic void check_all_bank();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      need("tRPpb", $sformatf("PRE bank %0d", b), pre_stamp[b], need_ck[TIX_RP_PB]);
+      need("tRFCpb", $sformatf("REFPB bank %0d", b), refpb_stamp[b], need_ck[TIX_RFC_PB]);
+    end
+  endfunction
+
   function automatic bit all_closed();
     for (int b = 0; b < NUM_BANKS; b++) if (bank_open[b]) return 1'b0;
     return 1'b1;
@@ -719,9 +727,24 @@ module lx_chan_model
     end
   endfunction
 
+  // Extremes of the debt since the last call, for the limit tests
+  int debt_max = 0;
+  int debt_min = 0;
+
+  function automatic void clear_debt_extremes();
+    debt_max = refresh_debt;
+    debt_min = refresh_debt;
+  endfunction
+
+  function automatic void note_debt();
+    if (refresh_debt > debt_max) debt_max = refresh_debt;
+    if (refresh_debt < debt_min) debt_min = refresh_debt;
+  endfunction
+
   function automatic void pay_refresh(int paid);
     if (!refresh_on) return;
     refresh_debt -= paid;
+    note_debt();
     check_debt();
   endfunction
 
@@ -731,8 +754,36 @@ module lx_chan_model
     if (refresh_timer >= refresh_interval()) begin
       refresh_timer = 0;
       refresh_debt++;
+      note_debt();
       check_debt();
     end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Power-state residency
+  // ---------------------------------------------------------------------------
+  longint power_time[4];
+  int     power_enter[4];
+
+  function automatic void clear_power_counts();
+    for (int s = 0; s < 4; s++) begin
+      power_time[s]  = 0;
+      power_enter[s] = 0;
+    end
+  endfunction
+
+  // Cycles spent in a state and entries into it since the last clear
+  function automatic longint power_cycles(lx_pwr_e state);
+    return power_time[int'(state)];
+  endfunction
+
+  function automatic int power_entries(lx_pwr_e state);
+    return power_enter[int'(state)];
+  endfunction
+
+  function automatic void enter_power(lx_pwr_e state);
+    if (state != power_state) power_enter[int'(state)]++;
+    power_state = state;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -844,6 +895,8 @@ module lx_chan_model
 
       CMD_PREA: begin
         need("tPPD", "PRE or PREA", ppd_stamp, need_ck[TIX_PPD]);
+        for (int b = 0; b < NUM_BANKS; b++)
+        need("tRFCpb", $sformatf("REFPB bank %0d", b), refpb_stamp[b], need_ck[TIX_RFC_PB]);
         for (int b = 0; b < NUM_BANKS; b++) begin
           if (bank_open[b]) check_close(b);
           bank_open[b] = 1'b0;
@@ -870,8 +923,7 @@ module lx_chan_model
       CMD_REFAB: begin
         need_state(all_closed(), "a bank is open");
         need("tRPab", "PREA", prea_stamp, need_ck[TIX_RP_AB]);
-        for (int b = 0; b < NUM_BANKS; b++)
-        need("tRFCpb", $sformatf("REFPB bank %0d", b), refpb_stamp[b], need_ck[TIX_RFC_PB]);
+        check_all_bank();
         refab_stamp     = '{ck: cur_ck, ps: cur_ps};
         refab_since_srx = 1'b1;
         pay_refresh(NUM_BANKS);
@@ -880,6 +932,7 @@ module lx_chan_model
       CMD_MRW, CMD_MRR: begin
         need_state(all_closed(), "a bank is open");
         need("tRPab", "PREA", prea_stamp, need_ck[TIX_RP_AB]);
+        check_all_bank();
         if (cmd == CMD_MRW) begin
           write_mode_register(phy_cmd_mr_addr[p], phy_cmd_mr_data[p]);
           mrw_stamp = '{ck: cur_ck, ps: cur_ps};
@@ -894,16 +947,17 @@ module lx_chan_model
       CMD_SRE: begin
         need_state(all_closed(), "a bank is open");
         need("tRPab", "PREA", prea_stamp, need_ck[TIX_RP_AB]);
+        check_all_bank();
         need_state(!sr_exited || refab_since_srx || &refpb_since_srx,
                    "no refresh of every bank since the last SRX");
-        if (power_state == PWR_ACTIVE) power_state = PWR_SR;
+        if (power_state == PWR_ACTIVE) enter_power(PWR_SR);
         sre_stamp     = '{ck: cur_ck, ps: cur_ps};
         refresh_timer = 0;
       end
 
       CMD_SRX: begin
         need("tSR", "SRE", sre_stamp, need_ck[TIX_SR]);
-        if (power_state == PWR_SR) power_state = PWR_ACTIVE;
+        if (power_state == PWR_SR) enter_power(PWR_ACTIVE);
         srx_stamp       = '{ck: cur_ck, ps: cur_ps};
         sr_exited       = 1'b1;
         refab_since_srx = 1'b0;
@@ -912,15 +966,15 @@ module lx_chan_model
       end
 
       CMD_PDE: begin
-        if (power_state == PWR_ACTIVE) power_state = PWR_PD;
-        else if (power_state == PWR_SR) power_state = PWR_SRPD;
+        if (power_state == PWR_ACTIVE) enter_power(PWR_PD);
+        else if (power_state == PWR_SR) enter_power(PWR_SRPD);
         pde_stamp = '{ck: cur_ck, ps: cur_ps};
       end
 
       CMD_PDX: begin
         need("tCKE", "PDE", pde_stamp, need_ck[TIX_CKE]);
-        if (power_state == PWR_PD) power_state = PWR_ACTIVE;
-        else if (power_state == PWR_SRPD) power_state = PWR_SR;
+        if (power_state == PWR_PD) enter_power(PWR_ACTIVE);
+        else if (power_state == PWR_SRPD) enter_power(PWR_SR);
         pdx_stamp = '{ck: cur_ck, ps: cur_ps};
       end
 
@@ -1140,6 +1194,7 @@ module lx_chan_model
     dly_state         = DLY_IDLE;
     last_cmd_stamp    = never();
     for (int i = 0; i < CODE_COUNT; i++) cmd_count[i] = 0;
+    clear_power_counts();
     for (int i = 0; i < NUM_DLY; i++) dly_code[i] = '0;
     for (int i = 0; i < NUM_TIM_REGS; i++) need_ck[i] = TIM_NCK[i][0];
     clear_channel();
@@ -1178,6 +1233,7 @@ module lx_chan_model
       take_write_data();
       snapshot_reads();
       tick_refresh();
+      if (!in_reset) power_time[int'(power_state)]++;
       step_dly();
       if (window_open) begin
         window_total += NUM_PHASES;
