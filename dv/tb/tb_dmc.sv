@@ -820,7 +820,12 @@ module tb_dmc;
     end
   endtask
 
+  // +READY_PCT and +IDLE_PCT replace the test's values, for the seeded regression
   function automatic void set_backpressure(int inst, int ready_pct, int idle_pct);
+    int plus_ready;
+    int plus_idle;
+    if ($value$plusargs("READY_PCT=%d", plus_ready)) ready_pct = plus_ready;
+    if ($value$plusargs("IDLE_PCT=%d", plus_idle)) idle_pct = plus_idle;
     for (int port = 0; port < NUM_PORTS; port++) begin
       masters[inst][port].bready_pct  = ready_pct;
       masters[inst][port].rready_pct  = ready_pct;
@@ -898,6 +903,7 @@ module tb_dmc;
   `include "lx_tests_control.svh"
   `include "lx_tests_perf.svh"
   `include "lx_tests_dvfs.svh"
+  `include "lx_tests_power.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -934,6 +940,12 @@ module tb_dmc;
       "dvfs_corner":        test_dvfs_corner();
       "dvfs_overhead":      test_dvfs_overhead();
       "dvfs_stress":        test_dvfs_stress();
+      "urgency_toggle":     test_urgency_toggle();
+      "power_bursty":       test_power_bursty();
+      "power_wake":         test_power_wake();
+      "power_mr":           test_power_mr();
+      "power_change":       test_power_change();
+      "power_refresh_limits": test_power_refresh_limits();
       default:              lx_error($sformatf("unknown test %s", test_name));
     endcase
     end_test();

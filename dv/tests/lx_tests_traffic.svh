@@ -17,17 +17,30 @@ task automatic run_ports(int inst, lx_traffic gen, int count, int window = 16);
   join
 endtask
 
+// The random tests load both instances, each with its own stream
+task automatic run_both(lx_traffic gen, int count, int window = 16);
+  fork
+    run_ports(LEADER, gen, count, window);
+    run_ports(FOLLOWER, gen, count, window);
+  join
+endtask
+
+task automatic start_both(int ready_pct, int idle_pct);
+  start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b11);
+  set_backpressure(LEADER, ready_pct, idle_pct);
+  set_backpressure(FOLLOWER, ready_pct, idle_pct);
+endtask
+
 // ---------------------------------------------------------------------------
 // random
 // ---------------------------------------------------------------------------
 task automatic test_random();
   lx_traffic gen = new();
-  start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
-  set_backpressure(LEADER, 70, 15);
+  start_both(70, 15);
   gen.row_count   = 16;
   gen.block_count = 8;
-  run_ports(LEADER, gen, burst_count(500));
-  wait_idle(2'b01);
+  run_both(gen, burst_count(500));
+  wait_idle(2'b11);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -35,16 +48,15 @@ endtask
 // ---------------------------------------------------------------------------
 task automatic test_same_address();
   lx_traffic gen = new();
-  start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
-  set_backpressure(LEADER, 80, 10);
+  start_both(80, 10);
   gen.row_count   = 1;
   gen.bank_mask   = 8'b0000_0011;
   gen.block_count = 2;
   gen.max_len     = 3;
   gen.narrow_pct  = 25;
   gen.beyond_pct  = 0;
-  run_ports(LEADER, gen, burst_count(400), 8);
-  wait_idle(2'b01);
+  run_both(gen, burst_count(400), 8);
+  wait_idle(2'b11);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -52,8 +64,7 @@ endtask
 // ---------------------------------------------------------------------------
 task automatic test_id_order();
   lx_traffic gen = new();
-  start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
-  set_backpressure(LEADER, 85, 5);
+  start_both(85, 5);
   gen.read_pct    = 70;
   gen.row_count   = 8;
   gen.block_count = 32;
@@ -61,8 +72,8 @@ task automatic test_id_order();
   gen.long_pct    = 25;
   gen.fixed_pct   = 5;
   gen.beyond_pct  = 1;
-  run_ports(LEADER, gen, burst_count(80), 24);
-  wait_idle(2'b01);
+  run_both(gen, burst_count(80), 24);
+  wait_idle(2'b11);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -181,9 +192,9 @@ task automatic test_starve();
   lx_traffic reads = new();
   lx_traffic writes = new();
   lx_axi_txn read_log       [$];
-  fws[LEADER].age_cap = STARVE_AGE_CAP;
-  start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
-  set_backpressure(LEADER, 100, 0);
+  fws[LEADER].age_cap   = STARVE_AGE_CAP;
+  fws[FOLLOWER].age_cap = STARVE_AGE_CAP;
+  start_both(100, 0);
   reads.block_64           = 1'b1;
   reads.bank_mask          = 8'b0000_1111;
   reads.row_count          = 4;
@@ -198,38 +209,58 @@ task automatic test_starve();
   writes.random_strobe_pct = 0;
 
   // One writer against two readers
-  for (int port = 0; port < NUM_PORTS; port++) stream_log[LEADER][port].delete();
+  for (int inst = 0; inst < NUM_INST; inst++)
+  for (int port = 0; port < NUM_PORTS; port++) stream_log[inst][port].delete();
   stream_stop = 1'b0;
   fork
     stream(LEADER, 0, writes, 1'b1, 16);
     stream(LEADER, 1, reads, 1'b0, 16);
     stream(LEADER, 2, reads, 1'b0, 16);
+    stream(FOLLOWER, 0, writes, 1'b1, 16);
+    stream(FOLLOWER, 1, reads, 1'b0, 16);
+    stream(FOLLOWER, 2, reads, 1'b0, 16);
     count_written(0, burst_count(300));
   join
-  wait_idle(2'b01);
-  read_log = {stream_log[LEADER][1], stream_log[LEADER][2]};
-  check_latency("write under two read streams", stream_log[LEADER][0], starve_bound());
-  check_latency("reads beside one write stream", read_log, starve_bound());
+  wait_idle(2'b11);
+  for (int inst = 0; inst < NUM_INST; inst++) begin
+    read_log = {stream_log[inst][1], stream_log[inst][2]};
+    check_latency($sformatf("i%0d write under two read streams", inst), stream_log[inst][0],
+                  starve_bound());
+    check_latency($sformatf("i%0d reads beside one write stream", inst), read_log,
+                  starve_bound());
+  end
 
   // One lone reader against two writers
-  for (int port = 0; port < NUM_PORTS; port++) stream_log[LEADER][port].delete();
+  for (int inst = 0; inst < NUM_INST; inst++)
+  for (int port = 0; port < NUM_PORTS; port++) stream_log[inst][port].delete();
   stream_stop = 1'b0;
   fork
     stream(LEADER, 1, writes, 1'b1, 16);
     stream(LEADER, 2, writes, 1'b1, 16);
+    stream(FOLLOWER, 1, writes, 1'b1, 16);
+    stream(FOLLOWER, 2, writes, 1'b1, 16);
     begin
-      for (int n = 0; n < burst_count(300) / 6; n++) begin
-        lx_axi_txn txn = reads.make(1'b0);
-        masters[LEADER][0].push(txn);
-        stream_log[LEADER][0].push_back(txn);
-        while (!masters[LEADER][0].idle()) @(posedge clk);
-        wait_cycles($urandom_range(20, 60));
-      end
+      fork
+        lone_reader(LEADER, reads, burst_count(300) / 6);
+        lone_reader(FOLLOWER, reads, burst_count(300) / 6);
+      join
       stream_stop = 1'b1;
     end
   join
-  wait_idle(2'b01);
-  check_latency("lone read under two write streams", stream_log[LEADER][0], starve_bound());
+  wait_idle(2'b11);
+  for (int inst = 0; inst < NUM_INST; inst++)
+  check_latency($sformatf("i%0d lone read under two write streams", inst), stream_log[inst][0],
+                starve_bound());
+endtask
+
+task automatic lone_reader(int inst, lx_traffic reads, int count);
+  for (int n = 0; n < count; n++) begin
+    lx_axi_txn txn = reads.make(1'b0);
+    masters[inst][0].push(txn);
+    stream_log[inst][0].push_back(txn);
+    while (!masters[inst][0].idle()) @(posedge clk);
+    wait_cycles($urandom_range(20, 60));
+  end
 endtask
 
 // ---------------------------------------------------------------------------
@@ -281,13 +312,13 @@ endtask
 // ---------------------------------------------------------------------------
 task automatic test_refresh_reads();
   lx_traffic gen = new();
-  longint    refpb_before;
+  longint    refpb_before [NUM_INST];
   longint    refpb;
-  longint    pairs;
+  longint    pairs        [NUM_INST];
   longint    begin_cycle;
-  fws[LEADER].ref_rate = RATE_FOUR;
-  start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
-  set_backpressure(LEADER, 100, 0);
+  fws[LEADER].ref_rate   = RATE_FOUR;
+  fws[FOLLOWER].ref_rate = RATE_FOUR;
+  start_both(100, 0);
   gen.block_64          = 1'b1;
   gen.row_count         = 4;
   gen.block_count       = 8;
@@ -296,22 +327,30 @@ task automatic test_refresh_reads();
 
   // Fill the blocks, then read them at random
   gen.read_pct          = 0;
-  run_ports(LEADER, gen, 90);
-  wait_idle(2'b01);
-  refpb_before = cmd_count[LEADER][CMD_REFPB];
-  pairs        = pair_cycles[LEADER];
+  run_both(gen, 90);
+  wait_idle(2'b11);
+  for (int inst = 0; inst < NUM_INST; inst++) begin
+    refpb_before[inst] = cmd_count[inst][CMD_REFPB];
+    pairs[inst]        = pair_cycles[inst];
+  end
   begin_cycle  = cycle;
   gen.read_pct = 100;
-  run_ports(LEADER, gen, burst_count(1500), 24);
-  wait_idle(2'b01);
-  refpb = cmd_count[LEADER][CMD_REFPB] - refpb_before;
-  pairs = pair_cycles[LEADER] - pairs;
-  $display("refresh_reads: %0d REFPB and %0d cycles with two commands in %0d cycles", refpb, pairs,
-           cycle - begin_cycle);
-  if (refpb < (cycle - begin_cycle) / (2 * (tim_reg(0, TIX_REFI) >> 5)))
-    lx_error($sformatf(
-             "only %0d REFPB in %0d cycles at four times the rate", refpb, cycle - begin_cycle));
-  if (pairs == 0) lx_error("no cycle carried two commands");
+  run_both(gen, burst_count(1500), 24);
+  wait_idle(2'b11);
+  for (int inst = 0; inst < NUM_INST; inst++) begin
+    refpb       = cmd_count[inst][CMD_REFPB] - refpb_before[inst];
+    pairs[inst] = pair_cycles[inst] - pairs[inst];
+    $display("refresh_reads i%0d: %0d REFPB and %0d cycles with two commands in %0d cycles", inst,
+             refpb, pairs[inst], cycle - begin_cycle);
+    if (refpb < (cycle - begin_cycle) / (2 * (tim_reg(0, TIX_REFI) >> 5)))
+      lx_error($sformatf(
+               "i%0d only %0d REFPB in %0d cycles at four times the rate",
+               inst,
+               refpb,
+               cycle - begin_cycle
+               ));
+    if (pairs[inst] == 0) lx_error($sformatf("i%0d no cycle carried two commands", inst));
+  end
 endtask
 
 // ---------------------------------------------------------------------------
@@ -319,14 +358,81 @@ endtask
 // ---------------------------------------------------------------------------
 task automatic test_strobes();
   lx_traffic gen = new();
-  start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
-  set_backpressure(LEADER, 75, 10);
+  start_both(75, 10);
   gen.row_count         = 4;
   gen.block_count       = 8;
   gen.read_pct          = 45;
   gen.zero_strobe_pct   = 20;
   gen.sparse_strobe_pct = 30;
   gen.random_strobe_pct = 20;
-  run_ports(LEADER, gen, burst_count(400));
+  run_both(gen, burst_count(400));
+  wait_idle(2'b11);
+endtask
+
+// ---------------------------------------------------------------------------
+// urgency_toggle: port 0's urgency flips every cycle against two read streams
+// ---------------------------------------------------------------------------
+localparam int TOGGLE_AGE_CAP = 128;
+localparam int TOGGLE_CYCLES = 20000;
+
+// The starvation bound with its queue term counted twice. Port 0 keeps one
+// burst open at a time, so at most one of its urgent chunks can pass a
+// waiting entry for each entry that entry waits for.
+function automatic int toggle_bound();
+  return TOGGLE_AGE_CAP + 2 * (QDEPTH + NUM_SLOTS) * row_cycle_clk() +
+      2 * ((tim_reg(0, TIX_RFC_AB) + NUM_PHASES - 1) / NUM_PHASES) + 64;
+endfunction
+
+task automatic toggle_urgency(int inst, int port);
+  while (!stream_stop) begin
+    @(posedge clk);
+    urgent[inst][port] <= ~urgent[inst][port];
+  end
+  urgent[inst][port] <= 1'b0;
+endtask
+
+task automatic test_urgency_toggle();
+  lx_traffic others = new();
+  lx_traffic toggled = new();
+  lx_axi_txn other_log[$];
+  longint    done_before;
+  fws[LEADER].age_cap = TOGGLE_AGE_CAP;
+  start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
+  set_backpressure(LEADER, 100, 0);
+
+  // Every burst goes to bank 2, the toggled port to rows the others never use
+  others.block_64     = 1'b1;
+  others.bank_mask    = 8'b0000_0100;
+  others.row_count    = 4;
+  others.block_count  = 32;
+  others.beyond_pct   = 0;
+  others.lock_pct     = 0;
+  toggled.block_64    = 1'b1;
+  toggled.bank_mask   = 8'b0000_0100;
+  toggled.row_base    = 4;
+  toggled.row_count   = 4;
+  toggled.block_count = 32;
+  toggled.beyond_pct  = 0;
+  toggled.lock_pct    = 0;
+
+  for (int port = 0; port < NUM_PORTS; port++) stream_log[LEADER][port].delete();
+  done_before = masters[LEADER][1].reads_done + masters[LEADER][2].reads_done;
+  stream_stop = 1'b0;
+  fork
+    stream(LEADER, 0, toggled, 1'b0, 1);
+    stream(LEADER, 1, others, 1'b0, 16);
+    stream(LEADER, 2, others, 1'b0, 16);
+    toggle_urgency(LEADER, 0);
+    begin
+      wait_cycles(TOGGLE_CYCLES);
+      stream_stop = 1'b1;
+    end
+  join
+  $display("urgency_toggle: %0d reads of ports 1 and 2 and %0d of port 0 done in %0d cycles",
+           masters[LEADER][1].reads_done + masters[LEADER][2].reads_done - done_before,
+           masters[LEADER][0].reads_done, TOGGLE_CYCLES);
   wait_idle(2'b01);
+  other_log = {stream_log[LEADER][1], stream_log[LEADER][2]};
+  check_latency("toggled port", stream_log[LEADER][0], toggle_bound());
+  check_latency("ports beside the toggled one", other_log, toggle_bound());
 endtask

@@ -1,0 +1,586 @@
+// =============================================================================
+// lx_tests_power.svh : power-down, self-refresh and refresh limit tests
+// =============================================================================
+
+localparam int PWR_PD_IDLE = 40;
+localparam int PWR_SR_IDLE = 1500;
+localparam int PWR_PD_SLACK = 100;
+localparam int PWR_SR_SLACK = 500;
+localparam int PWR_WAKE_LIMIT = 64;
+localparam int PWR_EARLY_SLACK = 2;
+
+// ---------------------------------------------------------------------------
+// Power-state log at the PHY pins
+// ---------------------------------------------------------------------------
+typedef struct {
+  longint  cycle;
+  lx_pwr_e state;
+} power_step_t;
+
+power_step_t power_steps[NUM_INST][$];
+lx_pwr_e     power_prev [NUM_INST] = '{PWR_PD, PWR_PD};
+longint      data_cycle [NUM_INST] = '{0, 0};
+
+always @(posedge clk) begin
+  if (env_ready && rst_n === 1'b1) begin
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      if (phy_wrdata_en[inst] != '0 || phy_rddata_valid[inst] != '0) data_cycle[inst] = cycle;
+      if (chan_power[inst] != power_prev[inst])
+        power_steps[inst].push_back('{cycle: cycle, state: chan_power[inst]});
+      power_prev[inst] = chan_power[inst];
+    end
+  end
+end
+
+// First step into a state after a cycle, -1 when there is none
+function automatic longint first_step(int inst, lx_pwr_e state, longint after);
+  foreach (power_steps[inst][i])
+  if (power_steps[inst][i].cycle > after && power_steps[inst][i].state == state)
+    return power_steps[inst][i].cycle;
+  return -1;
+endfunction
+
+// Entries into idle states from active, in a window of cycles
+function automatic int idle_entries(int inst, lx_pwr_e state, longint from, longint to);
+  int count = 0;
+  for (int i = 1; i < power_steps[inst].size(); i++) begin
+    if (power_steps[inst][i].cycle <= from || power_steps[inst][i].cycle > to) continue;
+    if (power_steps[inst][i].state == state && power_steps[inst][i-1].state == PWR_ACTIVE) count++;
+  end
+  return count;
+endfunction
+
+function automatic int wakes(int inst, longint from, longint to);
+  int count = 0;
+  foreach (power_steps[inst][i])
+  if (power_steps[inst][i].cycle > from && power_steps[inst][i].cycle <= to &&
+          power_steps[inst][i].state == PWR_ACTIVE)
+    count++;
+  return count;
+endfunction
+
+function automatic bit asleep(lx_pwr_e state);
+  return state != PWR_ACTIVE;
+endfunction
+
+// ---------------------------------------------------------------------------
+// Channel model access
+// ---------------------------------------------------------------------------
+function automatic void chan_clear_extremes(int inst);
+  if (inst == LEADER) g_inst[0].u_chan.clear_debt_extremes();
+  else g_inst[1].u_chan.clear_debt_extremes();
+endfunction
+
+function automatic int chan_debt_max(int inst);
+  return (inst == LEADER) ? g_inst[0].u_chan.debt_max : g_inst[1].u_chan.debt_max;
+endfunction
+
+function automatic int chan_debt_min(int inst);
+  return (inst == LEADER) ? g_inst[0].u_chan.debt_min : g_inst[1].u_chan.debt_min;
+endfunction
+
+function automatic longint chan_power_cycles(int inst, lx_pwr_e state);
+  return (inst == LEADER) ? g_inst[0].u_chan.power_cycles(state) :
+      g_inst[1].u_chan.power_cycles(state);
+endfunction
+
+function automatic int chan_power_entries(int inst, lx_pwr_e state);
+  return (inst == LEADER) ? g_inst[0].u_chan.power_entries(state) :
+      g_inst[1].u_chan.power_entries(state);
+endfunction
+
+function automatic int refresh_interval_clk(int rate);
+  return tim_reg(0, TIX_REFI) >> (rate >= int'(RATE_FOUR) ? 5 : rate + 1);
+endfunction
+
+// ---------------------------------------------------------------------------
+// Common steps
+// ---------------------------------------------------------------------------
+task automatic wait_power(int inst, lx_pwr_e state, int limit, string what);
+  longint begin_cycle = cycle;
+  while (chan_power[inst] != state) begin
+    if (cycle - begin_cycle > limit) begin
+      lx_error($sformatf(
+               "i%0d %s: channel in power state %s after %0d cycles, %s expected",
+               inst,
+               what,
+               chan_power[inst].name(),
+               limit,
+               state.name()
+               ));
+      return;
+    end
+    @(posedge clk);
+  end
+endtask
+
+task automatic set_power_regs(int inst, int pd_idle, bit sr_enable, int sr_idle);
+  reg_write(inst, REG_PDCTL, 32'(pd_idle));
+  reg_write(inst, REG_SRCTL, {sr_enable, 7'h0, 24'(sr_idle)});
+endtask
+
+// STATE.POWER against the channel, when the channel holds still over the read
+task automatic check_state_power(int inst, string what);
+  bit      [31:0] state;
+  lx_pwr_e        held;
+  held = chan_power[inst];
+  reg_read(inst, REG_STATE, state);
+  if (chan_power[inst] != held) return;
+  if (state[7:6] != 2'(held))
+    lx_error($sformatf(
+             "i%0d %s: STATE.POWER %0d, channel in %s", inst, what, state[7:6], held.name()));
+endtask
+
+// One 64-byte burst presented without waiting for it
+function automatic lx_axi_txn block_burst(int inst, int port, bit write,
+                                          bit [AXI_ADDR_W-1:0] addr);
+  lx_traffic gen = new();
+  lx_axi_txn txn = new();
+  txn.write             = write;
+  txn.id                = AXI_ID_W'($urandom_range(AXI_IDS - 1));
+  txn.addr              = addr;
+  txn.size              = 3'd4;
+  txn.len               = 8'd3;
+  txn.burst             = AXI_INCR;
+  gen.random_strobe_pct = 0;
+  if (write) gen.fill(txn);
+  masters[inst][port].push(txn);
+  return txn;
+endfunction
+
+// An address wakes the channel within the wake limit
+task automatic wake_by_axi(int inst, bit write, string what);
+  lx_pwr_e   state_before;
+  longint    push_cycle;
+  longint    woke;
+  lx_axi_txn txn;
+  state_before = chan_power[inst];
+  if (!asleep(state_before)) lx_error($sformatf("i%0d %s: channel not asleep", inst, what));
+  push_cycle = cycle;
+  txn = block_burst(inst, $urandom_range(NUM_PORTS - 1), write,
+                    AXI_ADDR_W'($urandom_range(4095)) << 6);
+  wait_idle(1 << inst, 20000);
+  woke = first_step(inst, PWR_ACTIVE, push_cycle);
+  if (woke < 0) lx_error($sformatf("i%0d %s: channel never woke", inst, what));
+  else if (woke - push_cycle > PWR_WAKE_LIMIT)
+    lx_error($sformatf(
+             "i%0d %s: woke %0d cycles after the address, limit %0d",
+             inst,
+             what,
+             woke - push_cycle,
+             PWR_WAKE_LIMIT
+             ));
+  $display("i%0d %s: woke from %s %0d cycles after the address", inst, what, state_before.name(),
+           woke - push_cycle);
+  lx_cover($sformatf("wake_%s_from_%s", write ? "aw" : "ar", state_before == PWR_PD ? "pd" : "sr"));
+endtask
+
+// ---------------------------------------------------------------------------
+// power_bursty: traffic bursts with idle gaps of three lengths
+// ---------------------------------------------------------------------------
+typedef enum int {
+  GAP_SHORT,
+  GAP_PD,
+  GAP_SR
+} gap_e;
+
+int gap_wake_worst[NUM_INST][2];
+
+// Entry times against the idleness before the gap. Idleness starts no earlier
+// than the last data phase at the pins, so entry must not precede it by less
+// than the idle time. It starts no later than the later of that phase and the
+// last AXI response.
+task automatic check_gap(int inst, gap_e kind, longint idle_from, int round);
+  longint first_data = data_cycle[inst];
+  longint latest = (idle_from > first_data) ? idle_from : first_data;
+  longint pde = first_step(inst, PWR_PD, first_data);
+  longint sre = first_step(inst, PWR_SR, first_data);
+  string  what = $sformatf("gap %0d", round);
+  if (pde >= 0 && pde - first_data < PWR_PD_IDLE - PWR_EARLY_SLACK)
+    lx_error($sformatf(
+             "i%0d %s: PDE %0d cycles after the last data, PD_IDLE %0d",
+             inst,
+             what,
+             pde - first_data,
+             PWR_PD_IDLE
+             ));
+  if (sre >= 0 && sre - first_data < PWR_SR_IDLE - PWR_EARLY_SLACK)
+    lx_error($sformatf(
+             "i%0d %s: SRE %0d cycles after the last data, SR_IDLE %0d",
+             inst,
+             what,
+             sre - first_data,
+             PWR_SR_IDLE
+             ));
+  if (kind != GAP_SHORT && (pde < 0 || pde > latest + PWR_PD_IDLE + PWR_PD_SLACK))
+    lx_error($sformatf(
+             "i%0d %s: no PDE within %0d cycles of idleness",
+             inst,
+             what,
+             PWR_PD_IDLE + PWR_PD_SLACK
+             ));
+  if (kind == GAP_SR && (sre < 0 || sre > latest + PWR_SR_IDLE + PWR_SR_SLACK))
+    lx_error($sformatf(
+             "i%0d %s: no SRE within %0d cycles of idleness",
+             inst,
+             what,
+             PWR_SR_IDLE + PWR_SR_SLACK
+             ));
+  if (kind == GAP_PD && !asleep(chan_power[inst]) && wakes(inst, pde, cycle) == 0)
+    lx_error($sformatf("i%0d %s: channel active at the end of the gap", inst, what));
+  if (kind == GAP_SR && chan_power[inst] != PWR_SR && chan_power[inst] != PWR_SRPD)
+    lx_error($sformatf(
+             "i%0d %s: channel in %s at the end of a long gap", inst, what, chan_power[inst].name()
+             ));
+endtask
+
+task automatic bursty_instance(int inst, lx_traffic gen, int count, output longint idle_from);
+  run_ports(inst, gen, count, 8);
+  wait_idle(1 << inst);
+  idle_from = cycle;
+endtask
+
+task automatic test_power_bursty();
+  lx_traffic gen = new();
+  gap_e      kind;
+  longint    idle_from[NUM_INST];
+  longint    gap_start;
+  longint    push_cycle;
+  longint    woke;
+  bit        slept      [NUM_INST];
+  int        count;
+  int        gap;
+  int        rounds;
+  int        gaps[3] = '{0, 0, 0};
+  for (int inst = 0; inst < NUM_INST; inst++) begin
+    fws[inst].pd_idle   = PWR_PD_IDLE;
+    fws[inst].sr_enable = 1'b1;
+    fws[inst].sr_idle   = PWR_SR_IDLE;
+    gap_wake_worst[inst] = '{0, 0};
+  end
+  start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b11);
+  set_backpressure(LEADER, 85, 10);
+  set_backpressure(FOLLOWER, 85, 10);
+  gen.row_count   = 8;
+  gen.block_count = 8;
+  gen.beyond_pct  = 0;
+  rounds          = burst_count(30);
+
+  for (int round = 0; round < rounds; round++) begin
+    count      = $urandom_range(4, 30);
+    push_cycle = cycle;
+    for (int inst = 0; inst < NUM_INST; inst++) slept[inst] = asleep(chan_power[inst]);
+    fork
+      bursty_instance(LEADER, gen, count, idle_from[LEADER]);
+      bursty_instance(FOLLOWER, gen, count, idle_from[FOLLOWER]);
+    join
+
+    // The bursts woke a sleeping channel
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      woke = first_step(inst, PWR_ACTIVE, push_cycle - 1);
+      if (round > 0 && slept[inst] && kind != GAP_SHORT && woke >= 0 &&
+          woke - push_cycle > gap_wake_worst[inst][kind == GAP_SR])
+        gap_wake_worst[inst][kind == GAP_SR] = int'(woke - push_cycle);
+    end
+
+    kind = gap_e'($urandom_range(2));
+    case (kind)
+      GAP_SHORT: gap = $urandom_range(5, 30);
+      GAP_PD:
+      gap = $urandom_range(PWR_PD_IDLE + PWR_PD_SLACK + 50, PWR_SR_IDLE - PWR_PD_SLACK - 300);
+      default: gap = $urandom_range(PWR_SR_IDLE + PWR_SR_SLACK + 100, PWR_SR_IDLE + 3000);
+    endcase
+    gaps[kind]++;
+    gap_start = (idle_from[LEADER] > idle_from[FOLLOWER]) ? idle_from[LEADER] : idle_from[FOLLOWER];
+    while (cycle < gap_start + gap) @(posedge clk);
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      check_gap(inst, kind, idle_from[inst], round);
+      check_state_power(inst, $sformatf("gap %0d", round));
+    end
+  end
+
+  // Figures
+  for (int inst = 0; inst < NUM_INST; inst++) begin
+    $display(
+        "power_bursty i%0d: %0d short, %0d power-down and %0d self-refresh gaps, %0d PDE from active, %0d SRE",
+        inst, gaps[GAP_SHORT], gaps[GAP_PD], gaps[GAP_SR], chan_power_entries(inst, PWR_PD),
+        chan_power_entries(inst, PWR_SR));
+    $display("power_bursty i%0d: cycles active %0d, power-down %0d, self-refresh %0d, both %0d",
+             inst, chan_power_cycles(inst, PWR_ACTIVE), chan_power_cycles(inst, PWR_PD),
+             chan_power_cycles(inst, PWR_SR), chan_power_cycles(inst, PWR_SRPD));
+    $display("power_bursty i%0d: worst wake to first burst %0d cycles from power-down, %0d from self-refresh",
+             inst, gap_wake_worst[inst][0], gap_wake_worst[inst][1]);
+    if (chan_power_entries(inst, PWR_PD) < gaps[GAP_PD])
+      lx_error($sformatf("i%0d fewer PDE than power-down gaps", inst));
+    if (chan_power_entries(inst, PWR_SR) < gaps[GAP_SR])
+      lx_error($sformatf("i%0d fewer SRE than self-refresh gaps", inst));
+    lx_cover($sformatf("i%0d_power_down_gaps", inst), gaps[GAP_PD]);
+    lx_cover($sformatf("i%0d_self_refresh_gaps", inst), gaps[GAP_SR]);
+  end
+  if (gaps[GAP_PD] == 0 || gaps[GAP_SR] == 0) lx_error("a gap length was never drawn");
+endtask
+
+// ---------------------------------------------------------------------------
+// power_wake: addresses wake power-down and self-refresh, refresh only the first
+// ---------------------------------------------------------------------------
+localparam int PWR_POSTPONE = 16;
+localparam int PWR_PULLIN = 8;
+localparam int PWR_WAKE_SR_IDLE = 600;
+
+task automatic test_power_wake();
+  int     interval;
+  int     stay;
+  longint from;
+  longint refresh_before;
+  fws[LEADER].pd_idle      = PWR_PD_IDLE;
+  fws[LEADER].ref_postpone = PWR_POSTPONE;
+  fws[LEADER].ref_pullin   = PWR_PULLIN;
+  start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
+  interval = refresh_interval_clk(fws[LEADER].ref_rate);
+  stay     = 3 * (PWR_POSTPONE + PWR_PULLIN) * interval;
+
+  // Addresses in power-down
+  wait_power(LEADER, PWR_PD, 2000, "idle");
+  wake_by_axi(LEADER, 1'b0, "read in power-down");
+  wait_power(LEADER, PWR_PD, 2000, "idle");
+  wake_by_axi(LEADER, 1'b1, "write in power-down");
+
+  // A due refresh wakes power-down, which is entered again after it
+  wait_power(LEADER, PWR_PD, 2000, "idle");
+  from           = cycle;
+  refresh_before = cmd_count[LEADER][CMD_REFPB] + cmd_count[LEADER][CMD_REFAB];
+  wait_cycles(stay);
+  $display("power_wake: %0d refresh commands and %0d wakes in %0d cycles of power-down",
+           cmd_count[LEADER][CMD_REFPB] + cmd_count[LEADER][CMD_REFAB] - refresh_before,
+           wakes(LEADER, from, cycle), stay);
+  if (wakes(LEADER, from, cycle) == 0) lx_error("power-down never left for a due refresh");
+  if (cmd_count[LEADER][CMD_REFPB] + cmd_count[LEADER][CMD_REFAB] == refresh_before)
+    lx_error("no refresh in a long power-down");
+  if (idle_entries(LEADER, PWR_PD, from, cycle) < wakes(LEADER, from, cycle) - 1)
+    lx_error("power-down not entered again after a refresh");
+  lx_cover("wake_refresh_from_pd", wakes(LEADER, from, cycle));
+
+  // Self-refresh is not left for refresh
+  set_power_regs(LEADER, PWR_PD_IDLE, 1'b1, PWR_WAKE_SR_IDLE);
+  wait_power(LEADER, PWR_SR, PWR_WAKE_SR_IDLE + PWR_SR_SLACK + 2000, "idle with SR_EN");
+  from = cycle;
+  wait_cycles(stay);
+  check_state_power(LEADER, "long self-refresh");
+  if (wakes(LEADER, from, cycle) != 0 || !asleep(chan_power[LEADER]))
+    lx_error($sformatf("self-refresh left %0d times with nothing to do", wakes(LEADER, from, cycle)
+             ));
+
+  // Addresses in self-refresh
+  wake_by_axi(LEADER, 1'b0, "read in self-refresh");
+  wait_power(LEADER, PWR_SR, PWR_WAKE_SR_IDLE + PWR_SR_SLACK + 2000, "idle with SR_EN");
+  wake_by_axi(LEADER, 1'b1, "write in self-refresh");
+  set_power_regs(LEADER, 0, 1'b0, 0);
+  wait_cycles(200);
+endtask
+
+// ---------------------------------------------------------------------------
+// power_mr: firmware MRW and MRR in power-down and in self-refresh
+// ---------------------------------------------------------------------------
+// Idle entry must not come between the wake and the end of the command.
+task automatic mr_in_sleep(bit read, logic [MR_W-1:0] value, string what);
+  bit        [    31:0] data;
+  logic      [MR_W-1:0] seen;
+  lx_pwr_e              state_before;
+  longint               go_cycle;
+  longint               woke;
+  longint               issued = -1;
+  longint               done_cycle;
+  state_before = chan_power[LEADER];
+  if (!asleep(state_before)) lx_error($sformatf("%s: channel not asleep", what));
+  trace[LEADER].delete();
+  trace_on[LEADER] = 1'b1;
+  go_cycle         = cycle;
+  mr_command(LEADER, read, FREE_MR, value);
+  done_cycle       = cycle;
+  trace_on[LEADER] = 1'b0;
+  foreach (trace[LEADER][i])
+  if (trace[LEADER][i].cmd == (read ? CMD_MRR : CMD_MRW) && issued < 0)
+    issued = trace[LEADER][i].cycle;
+  woke = first_step(LEADER, PWR_ACTIVE, go_cycle);
+  if (issued < 0) lx_error($sformatf("%s: no %s on the PHY", what, read ? "MRR" : "MRW"));
+  if (woke < 0 || woke > issued)
+    lx_error($sformatf("%s: channel not woken before the command", what));
+  if (idle_entries(LEADER, PWR_PD, woke, done_cycle) + idle_entries(
+          LEADER, PWR_SR, woke, done_cycle
+      ) != 0)
+    lx_error($sformatf("%s: idle entry while the command was in progress", what));
+  if (read) begin
+    reg_read(LEADER, REG_MRRDATA, data);
+    if (data[7:0] != value)
+      lx_error($sformatf("%s: MRRDATA %02h, expected %02h", what, data[7:0], value));
+  end else if (traced_mrw(LEADER, FREE_MR, seen) != 1 || seen != value) begin
+    lx_error($sformatf("%s: MRW of MR%0d with %02h not seen once", what, FREE_MR, value));
+  end
+  $display("%s: woke %0d cycles after GO, command %0d cycles after GO", what, woke - go_cycle,
+           issued - go_cycle);
+  lx_cover($sformatf("wake_%s_from_%s", read ? "mrr" : "mrw", state_before == PWR_PD ? "pd" : "sr"
+           ));
+endtask
+
+task automatic test_power_mr();
+  lx_traffic gen = new();
+  fws[LEADER].pd_idle = PWR_PD_IDLE;
+  start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
+  gen.row_count = 4;
+  run_ports(LEADER, gen, 20);
+  wait_idle(2'b01);
+
+  wait_power(LEADER, PWR_PD, 2000, "idle");
+  mr_in_sleep(1'b0, 8'h3a, "MRW in power-down");
+  wait_power(LEADER, PWR_PD, 2000, "idle after MRW");
+  mr_in_sleep(1'b1, 8'h3a, "MRR in power-down");
+
+  set_power_regs(LEADER, PWR_PD_IDLE, 1'b1, PWR_WAKE_SR_IDLE);
+  wait_power(LEADER, PWR_SR, PWR_WAKE_SR_IDLE + PWR_SR_SLACK + 2000, "idle with SR_EN");
+  mr_in_sleep(1'b0, 8'hc5, "MRW in self-refresh");
+  wait_power(LEADER, PWR_SR, PWR_WAKE_SR_IDLE + PWR_SR_SLACK + 2000, "idle after MRW");
+  mr_in_sleep(1'b1, 8'hc5, "MRR in self-refresh");
+
+  // Traffic still runs afterwards
+  run_ports(LEADER, gen, 20);
+  wait_idle(2'b01);
+endtask
+
+// ---------------------------------------------------------------------------
+// power_change: a change requested in idle power-down and in idle self-refresh
+// ---------------------------------------------------------------------------
+// Between the request and the acknowledge the channel wakes once and enters
+// self-refresh once, to park. Any other entry is an idle entry during the
+// change.
+task automatic change_in_sleep(int target, string what);
+  lx_pwr_e state_before;
+  longint  request_cycle;
+  longint  woke;
+  int      pd_entries;
+  int      sr_entries;
+  state_before  = chan_power[LEADER];
+  if (!asleep(state_before)) lx_error($sformatf("%s: channel not asleep", what));
+  request_cycle = cycle;
+  expect_change(LEADER, target, DVFS_DONE, CAUSE_NONE);
+  woke       = first_step(LEADER, PWR_ACTIVE, request_cycle);
+  pd_entries = idle_entries(LEADER, PWR_PD, request_cycle, cycle);
+  sr_entries = idle_entries(LEADER, PWR_SR, request_cycle, cycle);
+  if (woke < 0) lx_error($sformatf("%s: channel never woke", what));
+  if (pd_entries != 0 || sr_entries != 1)
+    lx_error($sformatf(
+             "%s: %0d power-down and %0d self-refresh entries from active during the change",
+             what,
+             pd_entries,
+             sr_entries
+             ));
+  check_point(2'b01, target, what);
+  $display("%s: woke %0d cycles after the request", what, woke - request_cycle);
+  lx_cover($sformatf("wake_change_from_%s", state_before == PWR_PD ? "pd" : "sr"));
+endtask
+
+task automatic test_power_change();
+  lx_traffic gen = new();
+  u_pmic.set_default(ANSWER_ACK, 400.0);
+  u_clkc.set_default(ANSWER_ACK, 200.0);
+  fws[LEADER].pd_idle = PWR_PD_IDLE;
+  start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
+  gen.row_count = 4;
+  run_ports(LEADER, gen, 20);
+  wait_idle(2'b01);
+
+  wait_power(LEADER, PWR_PD, 2000, "idle");
+  change_in_sleep(1, "change in power-down");
+  wait_power(LEADER, PWR_PD, 2000, "idle after the change");
+  run_ports(LEADER, gen, 20);
+  wait_idle(2'b01);
+
+  set_power_regs(LEADER, PWR_PD_IDLE, 1'b1, PWR_WAKE_SR_IDLE);
+  wait_power(LEADER, PWR_SR, PWR_WAKE_SR_IDLE + PWR_SR_SLACK + 2000, "idle with SR_EN");
+  change_in_sleep(0, "change in self-refresh");
+  wait_power(LEADER, PWR_SR, PWR_WAKE_SR_IDLE + PWR_SR_SLACK + 2000, "idle after the change");
+  run_ports(LEADER, gen, 20);
+  wait_idle(2'b01);
+endtask
+
+// ---------------------------------------------------------------------------
+// power_refresh_limits: postpone and pull-in limits at every rate
+// ---------------------------------------------------------------------------
+// Urgent refresh starts a few units below POSTPONE, and the change sequence
+// settles for POSTPONE - 8, so a debt within 8 units of POSTPONE counts as
+// postponed to the limit.
+localparam int LIMIT_MARGIN = 8;
+
+task automatic test_power_refresh_limits();
+  lx_traffic gen = new();
+  int        rates       [5] = '{RATE_QUARTER, RATE_HALF, RATE_ONE, RATE_TWO, RATE_FOUR};
+  int        interval;
+  int        span;
+  int        load_max;
+  int        pd_max;
+  int        idle_min;
+  longint    from;
+  gen.block_64   = 1'b1;
+  gen.row_count  = 64;
+  gen.beyond_pct = 0;
+  gen.lock_pct   = 0;
+  foreach (rates[r]) begin
+    fws[LEADER].ref_rate     = rates[r];
+    fws[LEADER].ref_postpone = PWR_POSTPONE;
+    fws[LEADER].ref_pullin   = PWR_PULLIN;
+    start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
+    set_backpressure(LEADER, 100, 0);
+    interval = refresh_interval_clk(rates[r]);
+    span     = (PWR_POSTPONE + PWR_PULLIN + LIMIT_MARGIN) * interval;
+    if (span < 6000) span = 6000;
+
+    // Pull-in while idle, power-down off
+    chan_clear_extremes(LEADER);
+    wait_cycles(span);
+    idle_min = chan_debt_min(LEADER);
+
+    // Postponement under load on every bank
+    chan_clear_extremes(LEADER);
+    stream_stop = 1'b0;
+    fork
+      mixed_stream(LEADER, 0, gen, 16);
+      mixed_stream(LEADER, 1, gen, 16);
+      mixed_stream(LEADER, 2, gen, 16);
+      begin
+        wait_cycles(span);
+        stream_stop = 1'b1;
+      end
+    join
+    wait_idle(2'b01);
+    load_max = chan_debt_max(LEADER);
+
+    // Postponement in power-down
+    set_power_regs(LEADER, PWR_PD_IDLE, 1'b0, 0);
+    wait_power(LEADER, PWR_PD, 4000, "idle");
+    chan_clear_extremes(LEADER);
+    from = cycle;
+    wait_cycles(span);
+    pd_max = chan_debt_max(LEADER);
+    set_power_regs(LEADER, 0, 1'b0, 0);
+
+    $display(
+        "power_refresh_limits rate %0d: interval %0d cycles, lowest idle debt %0d, highest under load %0d, in power-down %0d, limits -%0d and %0d",
+        rates[r], interval, idle_min, load_max, pd_max, PWR_PULLIN, PWR_POSTPONE);
+    if (idle_min > -PWR_PULLIN + DEBT_SLACK)
+      lx_error($sformatf(
+               "rate %0d: idle debt only reached %0d, pull-in limit -%0d",
+               rates[r],
+               idle_min,
+               PWR_PULLIN
+               ));
+    else lx_cover($sformatf("pullin_limit_rate%0d", rates[r]));
+    if ((load_max > pd_max ? load_max : pd_max) < PWR_POSTPONE - LIMIT_MARGIN)
+      lx_error($sformatf(
+               "rate %0d: debt only reached %0d under load and %0d in power-down, postpone limit %0d",
+               rates[r],
+               load_max,
+               pd_max,
+               PWR_POSTPONE
+               ));
+    else lx_cover($sformatf("postpone_limit_rate%0d", rates[r]));
+  end
+endtask
