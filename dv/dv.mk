@@ -13,6 +13,8 @@ TOP_CASES    := random:11 same_address:12 id_order:13 rmw_one_bank:14 starve:15 
                 same_cycle:16 refresh_reads:17 strobes:18 errors:19 reset:20 fw_mr:21 \
                 util_rd:22 util_mix:23 util_seq:24 dvfs_basic:31 dvfs_abort:32 \
                 dvfs_refresh_limit:33 dvfs_corner:34 dvfs_overhead:35 dvfs_stress:36
+TOP_CASES    += urgency_toggle:41 power_bursty:42 power_wake:43 power_mr:44 power_change:45 \
+                power_refresh_limits:46
 
 top_seed      = $(patsubst $(1):%,%,$(filter $(1):%,$(TOP_CASES)))
 top_plusargs  = $(if $(filter dvfs_stress,$(1)),+SWITCHES=$(TOP_SWITCHES))
@@ -61,3 +63,47 @@ top-run-%:
 	  echo "$*: $$(grep -E '^TEST (PASSED|FAILED)' $(TOP_DIR)/$*.log | tail -1)"
 	@grep -q "^TEST PASSED" $(TOP_DIR)/$*.log || \
 	  { grep -m 10 -E "ERROR|%Error" $(TOP_DIR)/$*.log; exit 1; }
+
+# -----------------------------------------------------------------------------
+# Seeded regression
+# -----------------------------------------------------------------------------
+# Each line of a seed list is a test, its seed and its plusargs. Cases run in
+# parallel on one build. A failing case listed as "known: <test>:<seed>" or
+# "known: <test>" is reported and not counted.
+REGRESS_LIST   ?= dv/tests/cases/regress_seeds.txt
+REGRESS_JOBS   ?= 8
+REGRESS_DIR    := $(TOP_DIR)/regress
+REGRESS_KNOWN  := $(strip $(shell sed -n 's/^known: *//p' dv/tests/cases/known_issues.txt 2>/dev/null))
+
+regress_case = test=$$1; seed=$$2; shift 2; log=$(REGRESS_DIR)/$$test-$$seed.log; \
+  begin=$$(date +%s); \
+  $(TOP_BIN) +TEST=$$test +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; \
+  result=$$(grep -q "^TEST PASSED" $$log && echo PASSED || echo FAILED); \
+  echo "$$test $$seed $$result $$(( $$(date +%s) - begin ))s"
+
+.PHONY: regress regress-nightly regress-run
+
+regress: $(TOP_BIN)
+	@$(MAKE) --no-print-directory regress-run REGRESS_LIST=$(REGRESS_LIST)
+
+# Not run in CI: the same tests on more seeds and longer traffic
+regress-nightly: $(TOP_BIN)
+	@$(MAKE) --no-print-directory regress-run REGRESS_LIST=dv/tests/cases/regress_nightly.txt
+
+regress-run:
+	@mkdir -p $(REGRESS_DIR)
+	@begin=$$(date +%s); \
+	sed -e 's/#.*//' -e '/^[[:space:]]*$$/d' $(REGRESS_LIST) | \
+	  xargs -P $(REGRESS_JOBS) -L 1 sh -c '$(regress_case)' case | sort > $(REGRESS_DIR)/results.txt; \
+	cat $(REGRESS_DIR)/results.txt; \
+	failed=""; known=0; \
+	while read test seed result time; do \
+	  [ "$$result" = PASSED ] && continue; \
+	  if echo " $(REGRESS_KNOWN) " | grep -q -e " $$test " -e " $$test:$$seed "; then \
+	    known=$$((known + 1)); else failed="$$failed $$test:$$seed"; fi; \
+	done < $(REGRESS_DIR)/results.txt; \
+	cases=$$(wc -l < $(REGRESS_DIR)/results.txt); \
+	listed=$$(sed -e 's/#.*//' -e '/^[[:space:]]*$$/d' $(REGRESS_LIST) | wc -l); \
+	echo "regress: $$cases of $$listed cases run, $$known known issues, failed:$${failed:- none}," \
+	  "$$(( $$(date +%s) - begin ))s"; \
+	[ -z "$$failed" ] && [ "$$cases" -eq "$$listed" ]
