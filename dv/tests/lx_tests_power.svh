@@ -7,7 +7,7 @@ localparam int PWR_SR_IDLE = 1500;
 localparam int PWR_PD_SLACK = 100;
 localparam int PWR_SR_SLACK = 500;
 localparam int PWR_WAKE_LIMIT = 64;
-localparam int PWR_EARLY_SLACK = 2;
+localparam int PWR_EARLY_SLACK = 8;
 
 // ---------------------------------------------------------------------------
 // Power-state log at the PHY pins
@@ -187,9 +187,9 @@ typedef enum int {
 int gap_wake_worst[NUM_INST][2];
 
 // Entry times against the idleness before the gap. Idleness starts no earlier
-// than the last data phase at the pins, so entry must not precede it by less
-// than the idle time. It starts no later than the later of that phase and the
-// last AXI response.
+// than the last data phase at the pins, less the eight cycles from a WR to the
+// end of its data in case a write counts only up to its command. It starts no
+// later than the later of that phase and the last AXI response.
 task automatic check_gap(int inst, gap_e kind, longint idle_from, int round);
   longint first_data = data_cycle[inst];
   longint latest = (idle_from > first_data) ? idle_from : first_data;
@@ -455,16 +455,24 @@ endtask
 task automatic change_in_sleep(int target, string what);
   lx_pwr_e state_before;
   longint  request_cycle;
+  longint  ack_cycle;
   longint  woke;
   int      pd_entries;
   int      sr_entries;
   state_before  = chan_power[LEADER];
   if (!asleep(state_before)) lx_error($sformatf("%s: channel not asleep", what));
   request_cycle = cycle;
-  expect_change(LEADER, target, DVFS_DONE, CAUSE_NONE);
+  ack_cycle     = -1;
+  fork
+    expect_change(LEADER, target, DVFS_DONE, CAUSE_NONE);
+    begin
+      while (dvfs_ack[LEADER] !== 1'b1 && cycle - request_cycle <= CHANGE_LIMIT) @(posedge clk);
+      ack_cycle = cycle;
+    end
+  join
   woke       = first_step(LEADER, PWR_ACTIVE, request_cycle);
-  pd_entries = idle_entries(LEADER, PWR_PD, request_cycle, cycle);
-  sr_entries = idle_entries(LEADER, PWR_SR, request_cycle, cycle);
+  pd_entries = idle_entries(LEADER, PWR_PD, request_cycle, ack_cycle);
+  sr_entries = idle_entries(LEADER, PWR_SR, request_cycle, ack_cycle);
   if (woke < 0) lx_error($sformatf("%s: channel never woke", what));
   if (pd_entries != 0 || sr_entries != 1)
     lx_error($sformatf(
