@@ -68,16 +68,18 @@ top-run-%:
 # Seeded regression
 # -----------------------------------------------------------------------------
 # Each line of a seed list is a test, its seed and its plusargs. Cases run in
-# parallel on one build. A failing case listed as "known: <test>:<seed>" or
-# "known: <test>" is reported and not counted.
+# parallel on one build, each stopped after REGRESS_LIMIT seconds. A failing
+# case listed as "known: <test>:<seed>" or "known: <test>" is reported and not
+# counted.
 REGRESS_LIST   ?= dv/tests/cases/regress_seeds.txt
 REGRESS_JOBS   ?= 8
 REGRESS_DIR    := $(TOP_DIR)/regress
+REGRESS_LIMIT  ?= 1800
 REGRESS_KNOWN  := $(strip $(shell sed -n 's/^known: *//p' dv/tests/cases/known_issues.txt 2>/dev/null))
 
 regress_case = test=$$1; seed=$$2; shift 2; log=$(REGRESS_DIR)/$$test-$$seed.log; \
   begin=$$(date +%s); \
-  $(TOP_BIN) +TEST=$$test +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; \
+  timeout $(REGRESS_LIMIT) $(TOP_BIN) +TEST=$$test +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; \
   result=$$(grep -q "^TEST PASSED" $$log && echo PASSED || echo FAILED); \
   echo "$$test $$seed $$result $$(( $$(date +%s) - begin ))s"
 
