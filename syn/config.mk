@@ -1,28 +1,36 @@
 # =============================================================================
-# config.mk : OpenROAD flow settings for lx_dmc on ASAP7
+# config.mk : OpenROAD flow settings for lx_dmc and its units
 # =============================================================================
+# LX_UNIT selects the top: lx_dmc for synthesis of the whole block, or one of
+# the flat-port unit wrappers in syn/ for layout.
+export LX_UNIT            ?= lx_dmc
 export PLATFORM            = asap7
-export DESIGN_NAME         = lx_dmc
-export DESIGN_NICKNAME     = lx_dmc
+export DESIGN_NAME         = $(LX_UNIT)
+export DESIGN_NICKNAME     = $(LX_UNIT)
 
 export LX_ROOT            ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
-export VERILOG_FILES       = $(addprefix $(LX_ROOT)/,$(shell cat $(LX_ROOT)/rtl/lx_dmc.f))
+export VERILOG_FILES       = $(addprefix $(LX_ROOT)/,$(shell cat $(LX_ROOT)/rtl/lx_dmc.f)) \
+                             $(wildcard $(LX_ROOT)/syn/$(LX_UNIT).sv)
 export SDC_FILE            = $(LX_ROOT)/syn/lx_dmc.sdc
 
+# Synthesis
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
 export ADDER_MAP_FILE      =
-export SYNTH_HIERARCHICAL  = 0
+export SYNTH_HIERARCHICAL ?= 0
 
+# Register file macros
 export ADDITIONAL_LEFS     = $(PLATFORM_DIR)/lef/fakeregfile_64x64.lef
 export ADDITIONAL_LIBS     = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_64x64.lib
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*
 
+# Corners
 export CORNER              = WC
 export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION    = 45
-export PLACE_DENSITY       = 0.55
-export MACRO_PLACE_HALO    = 2 2
-export GDS_ALLOW_EMPTY     = fake.*
+# Floorplan and placement
+export CORE_UTILIZATION   ?= 45
+export PLACE_DENSITY      ?= 0.55

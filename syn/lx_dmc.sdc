@@ -1,23 +1,27 @@
 # =============================================================================
 # lx_dmc.sdc : 400 MHz controller clock, ASAP7 units in ps
 # =============================================================================
-current_design lx_dmc
-
 set clock_period 2500
+set port_max     [expr 0.3 * $clock_period]
+set port_min     0
+
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 100 [get_clocks clk]
+set_clock_uncertainty -setup 100 [get_clocks clk]
+set_clock_uncertainty -hold  25  [get_clocks clk]
 
 # Port budgets
-# Inputs and outputs get 30 % of the period outside the block, and a
-# minimum delay of 0 so that hold is checked at every port.
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay  -clock clk -max [expr 0.3 * $clock_period] $data_inputs
-set_input_delay  -clock clk -min 0 $data_inputs
-set_output_delay -clock clk -max [expr 0.3 * $clock_period] [all_outputs]
-set_output_delay -clock clk -min 0 [all_outputs]
+# The same budgets serve the top and every laid-out unit, so a path between
+# two units gets 40 % of the period for the wire between them.
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay  -clock clk -max $port_max $data_inputs
+set_input_delay  -clock clk -min $port_min $data_inputs
+set_output_delay -clock clk -max $port_max [all_outputs]
+set_output_delay -clock clk -min $port_min [all_outputs]
 
-# Reset is unbuffered until placement, so it is timed from the flops only
-set_false_path -from [get_ports rst_n]
-
-# Asynchronous handshake inputs enter two-flop synchronizers
-set_false_path -from [get_ports {dvfs_req_i dvfs_point_i* pmic_ack_i pmic_nack_i clkc_ack_i clkc_nack_i}]
+# Asynchronous handshake inputs
+# These enter two-flop synchronizers and have no phase relation to clk, so
+# they are false paths. Only the top and the sequencer unit have them.
+set async_inputs [get_ports -quiet {dvfs_req_i dvfs_point_i* pmic_ack_i pmic_nack_i clkc_ack_i clkc_nack_i}]
+if {[llength $async_inputs] > 0} {
+  set_false_path -from $async_inputs
+}

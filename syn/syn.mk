@@ -1,24 +1,28 @@
 # =============================================================================
-# syn.mk : synthesis and timing with the OpenROAD flow
+# syn.mk : synthesis, timing and layout with the OpenROAD flow
 # =============================================================================
 SYN_WORK   := $(abspath $(BUILD)/syn)
-ORFS_MAKE  := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-              WORK_HOME=$(SYN_WORK) LX_ROOT=$(CURDIR)
+PNR_WORK   := $(abspath $(BUILD)/pnr)
+ORFS_MAKE  := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) LX_ROOT=$(CURDIR)
+PNR_UNITS  ?= lx_refresh_flat lx_fsc_flat
 
-.PHONY: synth pnr
+.PHONY: synth pnr flow-home
 
-synth:
+flow-home:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(ORFS_MAKE) synth
-	cd $(SYN_WORK) && LX_ROOT=$(CURDIR) \
-	  STA_NETLIST=results/asap7/lx_dmc/base/1_2_yosys.v \
-	  STA_LIBS="$$($(ORFS_MAKE) --no-print-directory print-WC_LIB_FILES | sed 's/^WC_LIB_FILES[:=] *//')" \
-	  STA_TECH_LEF="$$($(ORFS_MAKE) --no-print-directory print-TECH_LEF | sed 's/^TECH_LEF[:=] *//')" \
-	  STA_LEFS="$$($(ORFS_MAKE) --no-print-directory print-SC_LEF | sed 's/^SC_LEF[:=] *//') \
-	            $$($(ORFS_MAKE) --no-print-directory print-ADDITIONAL_LEFS | sed 's/^ADDITIONAL_LEFS[:=] *//')" \
-	  openroad -exit -no_init $(CURDIR)/syn/sta.tcl | tee $(SYN_WORK)/sta_wc.log
-	@grep -A40 "Number of cells" $(SYN_WORK)/reports/asap7/lx_dmc/base/synth_stat.txt | head -5 || true
 
-pnr:
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	$(ORFS_MAKE)
+synth: flow-home
+	$(ORFS_MAKE) WORK_HOME=$(SYN_WORK) synth
+	cd $(SYN_WORK) && FLOW_HOME=$(FLOW_HOME) LX_ROOT=$(CURDIR) STA_NETLIST=results/asap7/lx_dmc/base/1_2_yosys.v \
+	  openroad -exit -no_init -threads 4 $(CURDIR)/syn/sta.tcl | tee $(SYN_WORK)/sta.log
+	@grep -E "^(setup|hold|cells|macros) " $(SYN_WORK)/sta.log
+
+# Every unit in PNR_UNITS is laid out from the same config and SDC, then
+# the figures of all of them are checked together.
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	python3 syn/pnr_check.py $(PNR_WORK) $(PNR_UNITS)
+
+pnr-%: flow-home
+	@mkdir -p $(PNR_WORK)
+	/usr/bin/time -f "wall %e s, peak %M KB" -o $(PNR_WORK)/$*.time \
+	  $(ORFS_MAKE) WORK_HOME=$(PNR_WORK) LX_UNIT=$* NUM_CORES=4
