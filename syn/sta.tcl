@@ -1,26 +1,30 @@
 # =============================================================================
-# sta.tcl : slow-corner timing of the synthesized netlist
+# sta.tcl : both-corner timing of the synthesized netlist
 # =============================================================================
-# The netlist leaves synthesis unbuffered, so the high-fanout nets are
-# buffered and gates resized first, without placement or wire parasitics.
-foreach lib $::env(STA_LIBS) {
-  read_liberty $lib
-}
-read_lef $::env(STA_TECH_LEF)
-foreach lef $::env(STA_LEFS) {
-  read_lef $lef
-}
-read_verilog $::env(STA_NETLIST)
-link_design lx_dmc
-read_sdc $::env(LX_ROOT)/syn/lx_dmc.sdc
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
 
-source $::env(FLOW_HOME)/platforms/asap7/setRC.tcl
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+# Buffering before timing
+# The netlist leaves synthesis unbuffered, so high-fanout nets (rst_n among
+# them) are buffered and gates resized first, without placement or wire
+# parasitics.
+set_dont_use $::env(DONT_USE_CELLS)
 repair_design
 repair_timing -setup -skip_pin_swap
 
-report_checks -path_delay max -group_path_count 5 -format end
-report_checks -path_delay max -fields {fanout} -digits 1
-report_worst_slack -max
-report_tns
-report_design_area
+# Worst paths
+report_checks -path_delay max -corner WC -fields {fanout} -digits 1
+report_checks -path_delay min -corner BC -digits 1
+
+# Summary
+set block [ord::get_db_block]
+set macros 0
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    incr macros
+  }
+}
+puts [format "setup %-8s %10.1f ps" WC [sta::worst_slack -max -corner WC]]
+puts [format "hold  %-8s %10.1f ps" BC [sta::worst_slack -min -corner BC]]
+puts [format "cells %-8s %10d" all [llength [$block getInsts]]]
+puts [format "macros %-7s %10d" all $macros]

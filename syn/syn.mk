@@ -13,9 +13,8 @@ flow-home:
 
 synth: flow-home
 	$(ORFS_MAKE) WORK_HOME=$(SYN_WORK) synth
-	cd $(SYN_WORK) && FLOW_HOME=$(FLOW_HOME) LX_ROOT=$(CURDIR) STA_NETLIST=results/asap7/lx_dmc/base/1_2_yosys.v \
-	  openroad -exit -no_init -threads 4 $(CURDIR)/syn/sta.tcl | tee $(SYN_WORK)/sta.log
-	@grep -E "^(setup|hold|cells|macros) " $(SYN_WORK)/sta.log
+	$(ORFS_MAKE) WORK_HOME=$(SYN_WORK) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
+	@grep -E "^(setup|hold|cells|macros) " $(SYN_WORK)/logs/asap7/lx_dmc/base/sta.log
 
 # Every unit in PNR_UNITS is laid out from the same config and SDC, then
 # the figures of all of them are checked together.
