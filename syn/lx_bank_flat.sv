@@ -13,15 +13,15 @@ module lx_bank_flat
     input lx_gcfg_t   gcfg,
 
     // Sequencer
-    input  logic            cmd_req,
-    input  lx_cmd_e         cmd,
-    input  logic [MR_W-1:0] cmd_mr_addr,
-    input  logic [MR_W-1:0] cmd_mr_data,
-    input  logic            cmd_switch,
-    output logic            cmd_ack,
-    input  logic            counters_clear,
-    output lx_pwr_e         pwr_state,
-    input  logic            ref_enable,
+    input  logic               cmd_req,
+    input  lx_cmd_e            cmd,
+    input  logic    [MR_W-1:0] cmd_mr_addr,
+    input  logic    [MR_W-1:0] cmd_mr_data,
+    input  logic               cmd_switch,
+    output logic               cmd_ack,
+    input  logic               counters_clear,
+    output lx_pwr_e            pwr_state,
+    input  logic               ref_enable,
 
     // Scheduler candidates
     input  logic     [NUM_BANKS-1:0]                cand_valid,

@@ -78,49 +78,49 @@ module lx_phyif_flat
   lx_rret_if rret ();
   lx_dly_if dly ();
 
-  assign cfg.timing          = timing;
-  assign cfg.gcfg            = gcfg;
-  assign phy_busy            = seq.phy_busy;
-  assign mrr_valid           = seq.mrr_valid;
-  assign mrr_data            = seq.mrr_data;
-  assign cmd.slot            = slot;
+  assign cfg.timing         = timing;
+  assign cfg.gcfg           = gcfg;
+  assign phy_busy           = seq.phy_busy;
+  assign mrr_valid          = seq.mrr_valid;
+  assign mrr_data           = seq.mrr_data;
+  assign cmd.slot           = slot;
 
   // Write buffers
-  assign wbuf_rd_en[0]       = wbuf0.rd_en;
-  assign wbuf_rd_slot[0]     = wbuf0.rd_slot;
-  assign wbuf_rd_beat[0]     = wbuf0.rd_beat;
-  assign wbuf_rd_release[0]  = wbuf0.rd_release;
-  assign wbuf0.rd_data       = wbuf_rd_data[0];
-  assign wbuf0.rd_mask       = wbuf_rd_mask[0];
-  assign wbuf_rd_en[1]       = wbuf1.rd_en;
-  assign wbuf_rd_slot[1]     = wbuf1.rd_slot;
-  assign wbuf_rd_beat[1]     = wbuf1.rd_beat;
-  assign wbuf_rd_release[1]  = wbuf1.rd_release;
-  assign wbuf1.rd_data       = wbuf_rd_data[1];
-  assign wbuf1.rd_mask       = wbuf_rd_mask[1];
-  assign wbuf_rd_en[2]       = wbuf2.rd_en;
-  assign wbuf_rd_slot[2]     = wbuf2.rd_slot;
-  assign wbuf_rd_beat[2]     = wbuf2.rd_beat;
-  assign wbuf_rd_release[2]  = wbuf2.rd_release;
-  assign wbuf2.rd_data       = wbuf_rd_data[2];
-  assign wbuf2.rd_mask       = wbuf_rd_mask[2];
+  assign wbuf_rd_en[0]      = wbuf0.rd_en;
+  assign wbuf_rd_slot[0]    = wbuf0.rd_slot;
+  assign wbuf_rd_beat[0]    = wbuf0.rd_beat;
+  assign wbuf_rd_release[0] = wbuf0.rd_release;
+  assign wbuf0.rd_data      = wbuf_rd_data[0];
+  assign wbuf0.rd_mask      = wbuf_rd_mask[0];
+  assign wbuf_rd_en[1]      = wbuf1.rd_en;
+  assign wbuf_rd_slot[1]    = wbuf1.rd_slot;
+  assign wbuf_rd_beat[1]    = wbuf1.rd_beat;
+  assign wbuf_rd_release[1] = wbuf1.rd_release;
+  assign wbuf1.rd_data      = wbuf_rd_data[1];
+  assign wbuf1.rd_mask      = wbuf_rd_mask[1];
+  assign wbuf_rd_en[2]      = wbuf2.rd_en;
+  assign wbuf_rd_slot[2]    = wbuf2.rd_slot;
+  assign wbuf_rd_beat[2]    = wbuf2.rd_beat;
+  assign wbuf_rd_release[2] = wbuf2.rd_release;
+  assign wbuf2.rd_data      = wbuf_rd_data[2];
+  assign wbuf2.rd_mask      = wbuf_rd_mask[2];
 
   // Read return
-  assign rret_valid          = rret.valid;
-  assign rret_port_idx       = rret.port_idx;
-  assign rret_slot           = rret.slot;
-  assign rret_beat           = rret.beat;
-  assign rret_data           = rret.data;
-  assign rret_err            = rret.err;
-  assign rret_last           = rret.last;
+  assign rret_valid         = rret.valid;
+  assign rret_port_idx      = rret.port_idx;
+  assign rret_slot          = rret.slot;
+  assign rret_beat          = rret.beat;
+  assign rret_data          = rret.data;
+  assign rret_err           = rret.err;
+  assign rret_last          = rret.last;
 
   // Delay codes
-  assign dly.req             = dly_req;
-  assign dly.we              = dly_we;
-  assign dly.idx             = dly_idx;
-  assign dly.wdata           = dly_wdata;
-  assign dly_ack             = dly.ack;
-  assign dly_rdata           = dly.rdata;
+  assign dly.req            = dly_req;
+  assign dly.we             = dly_we;
+  assign dly.idx            = dly_idx;
+  assign dly.wdata          = dly_wdata;
+  assign dly_ack            = dly.ack;
+  assign dly_rdata          = dly.rdata;
 
   lx_phyif u_phyif (
       .clk             (clk),
