@@ -83,11 +83,11 @@ def check_unit(work, unit):
     elapsed = 0.0
     peak_kb = 0
     for log in logs.glob("*.log"):
-        for minutes, seconds, memory in re.findall(
+        for hours, clock, memory in re.findall(
                 r"Elapsed time: (?:(\d+):)?(\d+:[\d.]+)\[h:\]min:sec.*?Peak memory: (\d+)KB",
                 log.read_text()):
-            parts = [float(p) for p in seconds.split(":")]
-            elapsed += float(minutes or 0) * 3600 + parts[0] * 60 + parts[1]
+            parts = [float(p) for p in clock.split(":")]
+            elapsed += float(hours or 0) * 3600 + parts[0] * 60 + parts[1]
             peak_kb = max(peak_kb, int(memory))
     if elapsed == 0:
         errors.append("no step run times in the logs")
