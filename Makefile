@@ -51,6 +51,7 @@ unit-%:
 	$(BUILD)/unit/$*/Vtb +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	  | tee $(BUILD)/unit/$*/run.log | tail -5
 	@grep -q "^TEST PASSED" $(BUILD)/unit/$*/run.log
+	@! grep -qE "^$*: (0 passed|[0-9]+ passed, [1-9][0-9]* failed)" $(BUILD)/unit/$*/run.log
 
 -include dv/dv.mk
 -include formal/formal.mk

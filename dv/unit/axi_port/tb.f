@@ -7,6 +7,7 @@ rtl/lx_rret_if.sv
 rtl/lx_ram_1r1w.sv
 rtl/lx_axi_port_fifo.sv
 rtl/lx_axi_port_map.sv
+rtl/lx_axi_port_burst.sv
 rtl/lx_axi_port_wr.sv
 rtl/lx_axi_port_wchunk.sv
 rtl/lx_axi_port_rsplit.sv

@@ -360,7 +360,18 @@ module tb_axi_port;
   // Error accounting
   // ---------------------------------------------------------------------------
   int errors = 0;
-  int checks = 0;
+  int passed = 0;
+
+  function automatic void finish_test();
+    $display("axi_port: %0d passed, %0d failed", passed, errors);
+    if (errors == 0 && passed > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "axi_port failed");
+    end
+  endfunction
 
   function automatic void fail(string msg);
     errors++;
@@ -370,8 +381,8 @@ module tb_axi_port;
   // The message is built only when the check fails
   `define CHECK(ok, msg) \
     begin \
-      checks++; \
       if (!(ok)) fail(msg); \
+      else passed++; \
     end
 
   // ---------------------------------------------------------------------------
@@ -657,20 +668,19 @@ module tb_axi_port;
         if (resp != OKAY) begin
           `CHECK(rdata == '0, "error beat with nonzero data");
         end else begin
-          for (int l = 0; l < BUS_BYTES; l++) begin
-            if (t.lanes[n][l] && rdata[l*8+:8] != t.data[n][l*8+:8]) begin
-              fail($sformatf(
-                   "read data addr %h beat %0d lane %0d: %h, expected %h",
-                   t.addr,
-                   n,
-                   l,
-                   rdata[l*8+:8],
-                   t.data[n][l*8+:8]
-                   ));
-              break;
-            end
+          int bad_lane;
+          bad_lane = -1;
+          for (int l = BUS_BYTES - 1; l >= 0; l--) begin
+            if (t.lanes[n][l] && rdata[l*8+:8] != t.data[n][l*8+:8]) bad_lane = l;
           end
-          checks++;
+          `CHECK(bad_lane < 0, $sformatf(
+                 "read data addr %h beat %0d lane %0d: %h, expected %h",
+                 t.addr,
+                 n,
+                 bad_lane,
+                 rdata[bad_lane*8+:8],
+                 t.data[n][bad_lane*8+:8]
+                 ));
         end
         t.beats_seen++;
         r_active = !rlast;
@@ -1133,7 +1143,8 @@ module tb_axi_port;
             "%0t ERROR: phase %s hangs: pend %0d/%0d w_q %0d b_q %0d live %0d/%0d sched %0d/%0d",
             $time, name, pend_w.size(), pend_r.size(), w_q.size(), b_q.size(), live_w.size(),
             live_r.size(), sched_rd.size(), sched_wr.size());
-        $fatal(1, "TEST FAILED");
+        fail($sformatf("phase %s hangs", name));
+        finish_test();
       end
     end
     repeat (8) @(posedge clk);
@@ -1243,10 +1254,8 @@ module tb_axi_port;
 
     // Final image
     foreach (dram[a]) begin
-      if (dram[a] != ref_read(a)) begin
-        fail($sformatf("DRAM byte %h is %h, reference %h", a, dram[a], ref_read(a)));
-      end
-      checks++;
+      `CHECK(dram[a] == ref_read(a), $sformatf(
+             "DRAM byte %h is %h, reference %h", a, dram[a], ref_read(a)));
     end
     foreach (touched[i]) begin
       `CHECK(dram_read(touched[i]) == ref_read(touched[i]), "written byte missing in DRAM");
@@ -1262,23 +1271,17 @@ module tb_axi_port;
     $display("SLVERR chunks %0d, admission-stop cycles %0d with %0d W beats taken", slverr_chunks,
              adm_stop_cycles, w_during_stop);
     $display("addresses offered in the first cycle after a reset: %0d", first_cycle_offers);
-    $display("checks %0d, errors %0d", checks, errors);
     `CHECK(
         decerr_bursts > 0 && slverr_chunks > 0 && zero_strb_bursts > 0 && wrap_revisits > 0 &&
           long_bursts > 0 && w_during_stop > 0 && first_cycle_offers > 0,
         "a stimulus class was never generated");
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $fatal(1, "TEST FAILED");
-    end
+    finish_test();
   end
 
   initial begin
     #(2 * TIMEOUT_CYCLES);
-    $display("ERROR: timeout");
-    $fatal(1, "TEST FAILED");
+    fail("timeout");
+    finish_test();
   end
 
 endmodule

@@ -204,13 +204,32 @@ module tb_bank;
   // Bookkeeping
   // ---------------------------------------------------------------------------
   int                errors;
+  int                passed;
   longint            cycle;
+
+  function automatic void finish_test();
+    $display("bank: %0d passed, %0d failed", passed, errors);
+    if (errors == 0 && passed > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "bank failed");
+    end
+  endfunction
 
   task automatic fail(input string msg);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, msg);
-    if (errors >= MAX_ERRORS) $fatal(1, "too many errors");
+    if (errors >= MAX_ERRORS) finish_test();
   endtask
+
+  // Counted check, the message is built only on failure
+  `define FAIL_IF(bad, msg) \
+    begin \
+      if (bad) fail(msg); \
+      else passed++; \
+    end
 
   // Statistics
   longint n_cmd             [16];
@@ -518,57 +537,54 @@ module tb_bank;
     n_cmd[c.cmd]++;
 
     // CA bus
-    if (t < m_ca_free)
-      fail($sformatf("%s at CK %0d overlaps the CA bus up to %0d", c.cmd.name(), t, m_ca_free));
+    `FAIL_IF(t < m_ca_free, $sformatf("%s at CK %0d overlaps the CA bus up to %0d", c.cmd.name(),
+                                      t, m_ca_free))
     m_ca_free = t + (is_long(c.cmd) ? 4 : 2);
 
     // Power state
     case (m_pwr)
       PWR_PD, PWR_SRPD: begin
-        if (c.cmd != CMD_PDX) fail($sformatf("%s in %s", c.cmd.name(), m_pwr.name()));
+        `FAIL_IF(c.cmd != CMD_PDX, $sformatf("%s in %s", c.cmd.name(), m_pwr.name()))
       end
       PWR_SR: begin
-        if (!(c.cmd inside {CMD_PDE, CMD_SRX})) fail($sformatf("%s in self-refresh", c.cmd.name()));
+        `FAIL_IF(!(c.cmd inside {CMD_PDE, CMD_SRX}), $sformatf("%s in self-refresh", c.cmd.name()))
       end
       default: begin
-        if (c.cmd inside {CMD_PDX, CMD_SRX}) fail($sformatf("%s while active", c.cmd.name()));
+        `FAIL_IF(c.cmd inside {CMD_PDX, CMD_SRX}, $sformatf("%s while active", c.cmd.name()))
       end
     endcase
 
     // Bank state
     case (c.cmd)
-      CMD_ACT, CMD_REFPB: if (m_open[b]) fail($sformatf("%s to open bank %0d", c.cmd.name(), b));
+      CMD_ACT, CMD_REFPB: `FAIL_IF(m_open[b], $sformatf("%s to open bank %0d", c.cmd.name(), b))
       CMD_RD, CMD_WR, CMD_PRE:
-      if (!m_open[b]) fail($sformatf("%s to closed bank %0d", c.cmd.name(), b));
+      `FAIL_IF(!m_open[b], $sformatf("%s to closed bank %0d", c.cmd.name(), b))
       CMD_REFAB, CMD_MRW, CMD_MRR, CMD_SRE:
-      if (!all_closed) fail($sformatf("%s with a bank open", c.cmd.name()));
+      `FAIL_IF(!all_closed, $sformatf("%s with a bank open", c.cmd.name()))
       default: ;
     endcase
-    if (c.cmd == CMD_SRE && m_refreshed != '1)
-      fail("SRE without a refresh of every bank since SRX");
+    `FAIL_IF(c.cmd == CMD_SRE && m_refreshed != '1, "SRE without a refresh of every bank since SRX")
 
     // Power-state exits, which a counter clear may push out
-    if (c.cmd == CMD_SRX && t < m_srx_due)
-      fail($sformatf("SRX at CK %0d, tSR allows it from CK %0d", t, m_srx_due));
-    if (c.cmd == CMD_PDX && t < m_pdx_due)
-      fail($sformatf("PDX at CK %0d, tCKE allows it from CK %0d", t, m_pdx_due));
+    `FAIL_IF(c.cmd == CMD_SRX && t < m_srx_due,
+             $sformatf("SRX at CK %0d, tSR allows it from CK %0d", t, m_srx_due))
+    `FAIL_IF(c.cmd == CMD_PDX && t < m_pdx_due,
+             $sformatf("PDX at CK %0d, tCKE allows it from CK %0d", t, m_pdx_due))
 
     // Every earlier command still in reach
     foreach (history[i]) begin
       longint g;
       g = min_gap(history[i], c.cmd, b, c.bl32, c.masked);
-      if (g >= 0 && t < history[i].t + g) begin
-        fail($sformatf(
-             "%s bank %0d at CK %0d is %0d CK after %s bank %0d, needs %0d",
-             c.cmd.name(),
-             b,
-             t,
-             t - history[i].t,
-             history[i].cmd.name(),
-             history[i].bank,
-             g
-             ));
-      end
+      `FAIL_IF(g >= 0 && t < history[i].t + g, $sformatf(
+               "%s bank %0d at CK %0d is %0d CK after %s bank %0d, needs %0d",
+               c.cmd.name(),
+               b,
+               t,
+               t - history[i].t,
+               history[i].cmd.name(),
+               history[i].bank,
+               g
+               ))
     end
 
     // Four-activate window
@@ -576,7 +592,7 @@ module tb_bank;
       acts = 0;
       foreach (history[i])
       if (history[i].cmd == CMD_ACT && history[i].t > t - tv(cur_timing.t_faw)) acts++;
-      if (acts >= 4) fail($sformatf("fifth ACT inside tFAW at CK %0d", t));
+      `FAIL_IF(acts >= 4, $sformatf("fifth ACT inside tFAW at CK %0d", t))
     end
 
     // Pair statistics
@@ -674,21 +690,18 @@ module tb_bank;
       if (c.cmd inside {CMD_RD, CMD_WR}) begin
         if (!expect_col || seen_col) fail("column command without an issued entry");
         else begin
-          if (c.cmd != (expect_entry.write ? CMD_WR : CMD_RD) || c.bank != expect_entry.bank
+          `FAIL_IF(
+              c.cmd != (expect_entry.write ? CMD_WR : CMD_RD) || c.bank != expect_entry.bank
               || c.addr != ROW_MAX_W'({expect_entry.ccol, 4'b0000}) || c.bl32 != expect_entry.bl32
               || c.masked != expect_entry.masked || c.port != expect_entry.port
-              || c.slot != expect_entry.slot) begin
-            fail($sformatf("column command fields differ from entry (bank %0d)", expect_entry.bank
-                 ));
-          end
-          if (m_open[c.bank] && m_row[c.bank] != expect_entry.row) begin
-            fail($sformatf(
-                 "column to bank %0d row %0h while entry wants row %0h",
-                 c.bank,
-                 m_row[c.bank],
-                 expect_entry.row
-                 ));
-          end
+              || c.slot != expect_entry.slot,
+              $sformatf("column command fields differ from entry (bank %0d)", expect_entry.bank))
+          `FAIL_IF(m_open[c.bank] && m_row[c.bank] != expect_entry.row, $sformatf(
+                   "column to bank %0d row %0h while entry wants row %0h",
+                   c.bank,
+                   m_row[c.bank],
+                   expect_entry.row
+                   ))
         end
         seen_col = 1;
         if (measure) begin
@@ -716,10 +729,10 @@ module tb_bank;
         case (c.cmd)
           CMD_MRW, CMD_MRR, CMD_REFAB, CMD_REFPB:
           fail($sformatf("%s without a request", c.cmd.name()));
-          CMD_PDE: if (!last_pd_req && !last_sr_req) fail("PDE without a request");
-          CMD_SRE: if (!last_sr_req) fail("SRE without a request");
-          CMD_PDX: if (!last_wake_req && !last_sr_req) fail("PDX without a request");
-          CMD_SRX: if (!last_wake_req) fail("SRX without a request");
+          CMD_PDE: `FAIL_IF(!last_pd_req && !last_sr_req, "PDE without a request")
+          CMD_SRE: `FAIL_IF(!last_sr_req, "SRE without a request")
+          CMD_PDX: `FAIL_IF(!last_wake_req && !last_sr_req, "PDX without a request")
+          CMD_SRX: `FAIL_IF(!last_wake_req, "SRX without a request")
           default: ;
         endcase
       end
@@ -727,27 +740,27 @@ module tb_bank;
       model_command(c, t, switch_op);
     end
 
-    if (n_long > 1 || n_short > 1) fail("more than one command of a CA length in one cycle");
+    `FAIL_IF(n_long > 1 || n_short > 1, "more than one command of a CA length in one cycle")
     if (n_long == 1 && n_short == 1) n_pairs++;
     if (has_refpb && has_act) n_refpb_act_pairs++;
-    if (expect_col && !seen_col) fail("issued entry did not appear as a column command");
-    if (expect_seq && !seen_seq)
-      fail($sformatf("acknowledged %s did not appear", expect_seq_cmd.name()));
-    if (expect_ref && !seen_ref) fail("acknowledged refresh did not appear");
+    `FAIL_IF(expect_col && !seen_col, "issued entry did not appear as a column command")
+    `FAIL_IF(expect_seq && !seen_seq, $sformatf("acknowledged %s did not appear",
+                                                expect_seq_cmd.name()))
+    `FAIL_IF(expect_ref && !seen_ref, "acknowledged refresh did not appear")
     if (measure) meas_cycles++;
   endtask
 
   task automatic check_state_outputs();
-    if (seq.pwr_state != m_pwr)
-      fail($sformatf("pwr_state %s, commands say %s", seq.pwr_state.name(), m_pwr.name()));
+    `FAIL_IF(seq.pwr_state != m_pwr, $sformatf("pwr_state %s, commands say %s",
+                                               seq.pwr_state.name(), m_pwr.name()))
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (cand.open_valid[b] != m_open[b])
-        fail($sformatf("open_valid[%0d] differs from commands", b));
-      if (m_open[b] && cand.open_row[b] != m_row[b])
-        fail($sformatf("open_row[%0d] differs from commands", b));
+      `FAIL_IF(cand.open_valid[b] != m_open[b], $sformatf("open_valid[%0d] differs from commands", b
+               ))
+      `FAIL_IF(m_open[b] && cand.open_row[b] != m_row[b], $sformatf(
+               "open_row[%0d] differs from commands", b))
     end
-    if (refr.bank_open != cand.open_valid) fail("bank_open differs from open_valid");
-    if (refr.bank_pending != cand.bank_pending) fail("bank_pending is not a copy");
+    `FAIL_IF(refr.bank_open != cand.open_valid, "bank_open differs from open_valid")
+    `FAIL_IF(refr.bank_pending != cand.bank_pending, "bank_pending is not a copy")
   endtask
 
   // ---------------------------------------------------------------------------
@@ -764,8 +777,8 @@ module tb_bank;
     if (cand.issue_valid) begin
       int q;
       q = int'(cand.issue_qidx);
-      if (!entry[q].valid) fail($sformatf("entry %0d issued while free (issued twice?)", q));
-      else begin
+      `FAIL_IF(!entry[q].valid, $sformatf("entry %0d issued while free (issued twice?)", q))
+      if (entry[q].valid) begin
         expect_col     = 1;
         expect_entry   = entry[q];
         entry[q].valid = 1'b0;
@@ -774,7 +787,7 @@ module tb_bank;
     end
 
     if (seq.cmd_ack) begin
-      if (!seq.cmd_req) fail("cmd_ack without cmd_req");
+      `FAIL_IF(!seq.cmd_req, "cmd_ack without cmd_req")
       expect_seq     = 1;
       expect_seq_cmd = seq.cmd;
       expect_mr_addr = seq.cmd_mr_addr;
@@ -784,7 +797,7 @@ module tb_bank;
     end
 
     if (refr.ref_ack) begin
-      if (!refr.ref_req) fail("ref_ack without ref_req");
+      `FAIL_IF(!refr.ref_req, "ref_ack without ref_req")
       expect_ref      = 1;
       expect_ref_all  = refr.ref_all;
       expect_ref_bank = refr.ref_bank;
@@ -816,7 +829,7 @@ module tb_bank;
     end
     if (refr.ref_req && !acked) begin
       ref_age++;
-      if (ref_age > REQ_TIMEOUT) fail("refresh request never acknowledged");
+      `FAIL_IF(ref_age > REQ_TIMEOUT, "refresh request never acknowledged")
       if (!refr.ref_urgent && ref_age > 200 && chance(5)) refr.ref_urgent <= 1'b1;
       return;
     end
@@ -883,8 +896,8 @@ module tb_bank;
     end
     if (seq.cmd_req && !acked) begin
       seq_wait++;
-      if (seq_wait > REQ_TIMEOUT)
-        fail($sformatf("sequence command %s never acknowledged", seq.cmd.name()));
+      `FAIL_IF(seq_wait > REQ_TIMEOUT, $sformatf("sequence command %s never acknowledged",
+                                                 seq.cmd.name()))
       // SRE is withdrawn now and then, as the drain status gates it
       if (seq.cmd == CMD_SRE && chance(30)) begin
         seq.cmd_req <= 1'b0;
@@ -1049,7 +1062,7 @@ module tb_bank;
       @(negedge clk);
       n++;
     end
-    if (count_entries() > 0) fail("queue did not drain");
+    `FAIL_IF(count_entries() > 0, "queue did not drain")
   endtask
 
   task automatic wait_power(input lx_pwr_e state);
@@ -1059,7 +1072,7 @@ module tb_bank;
       @(negedge clk);
       n++;
     end
-    if (seq.pwr_state != state) fail($sformatf("power state %s not reached", state.name()));
+    `FAIL_IF(seq.pwr_state != state, $sformatf("power state %s not reached", state.name()))
   endtask
 
   task automatic wait_refresh_done();
@@ -1190,7 +1203,7 @@ module tb_bank;
     wait_refresh_done();
     refr.sr_req = 1'b1;
     wait_cycles(300);
-    if (seq.pwr_state != PWR_ACTIVE) fail("self-refresh entered with no refresh since SRX");
+    `FAIL_IF(seq.pwr_state != PWR_ACTIVE, "self-refresh entered with no refresh since SRX")
     ref_manual     = 1;
     ref_all_wanted = 1;
     wait_power(PWR_SR);
@@ -1225,12 +1238,12 @@ module tb_bank;
       @(negedge clk);
       n++;
     end
-    if (m_pwr != PWR_SRPD) fail("self-refresh power-down not reached");
+    `FAIL_IF(m_pwr != PWR_SRPD, "self-refresh power-down not reached")
     seq.counters_clear = 1'b1;
     apply_timing(next);
     wait_cycles(1);
     seq.counters_clear = 1'b0;
-    if (m_clear_cycle != m_pde_cycle + 1) fail("clear did not come one cycle after PDE");
+    `FAIL_IF(m_clear_cycle != m_pde_cycle + 1, "clear did not come one cycle after PDE")
 
     wait_until_idle_seq();
     n = 0;
@@ -1241,8 +1254,8 @@ module tb_bank;
     seq_back_to_back = 0;
     $display("  %s set: PDE cycle %0d, clear cycle %0d, PDX CK %0d (due %0d), SRX CK %0d (due %0d)",
              name, m_pde_cycle, m_clear_cycle, m_pdx_time, m_pdx_due, m_srx_time, m_srx_due);
-    if (m_pdx_time < 4 * m_clear_cycle || m_srx_time < m_pdx_time)
-      fail("PDX and SRX did not follow the clear");
+    `FAIL_IF(m_pdx_time < 4 * m_clear_cycle || m_srx_time < m_pdx_time,
+             "PDX and SRX did not follow the clear")
   endtask
 
   // One kind of request is raised as soon as the switching MRW is seen. It
@@ -1295,10 +1308,10 @@ module tb_bank;
     $display("  %s, tFC %0d: switch at CK %0d, next command at CK %0d", kind.name(),
              cur_timing.t_fc, m_switch_time, m_after_switch);
     if (m_after_switch < 0) fail($sformatf("no command after the switch in %s", kind.name()));
-    else if (cur_timing.t_fc >= 32 && m_after_switch > earliest + SWITCH_SLACK)
-      fail($sformatf(
-           "%s: first command at CK %0d, tFC allows CK %0d", kind.name(), m_after_switch, earliest
-           ));
+    else
+      `FAIL_IF(
+          cur_timing.t_fc >= 32 && m_after_switch > earliest + SWITCH_SLACK, $sformatf(
+          "%s: first command at CK %0d, tFC allows CK %0d", kind.name(), m_after_switch, earliest))
     n_switch_cases++;
 
     case (kind)
@@ -1431,8 +1444,8 @@ module tb_bank;
     wait_refresh_done();
     $display("  same-cycle pairs %0d, REFPB with ACT %0d, PRE pairs under 4 CK apart %0d", n_pairs,
              n_refpb_act_pairs, n_close_pre_pairs);
-    if (n_refpb_act_pairs < 20) fail("stress made too few REFPB and ACT pairs in one cycle");
-    if (n_close_pre_pairs < 100) fail("stress made too few close PRE pairs");
+    `FAIL_IF(n_refpb_act_pairs < 20, "stress made too few REFPB and ACT pairs in one cycle")
+    `FAIL_IF(n_close_pre_pairs < 100, "stress made too few close PRE pairs")
   endtask
 
   task automatic phase_random_reads();
@@ -1457,8 +1470,8 @@ module tb_bank;
     util    = 100.0 * real'(meas_rd32 * 16) / real'(meas_cycles * 4);
     act_gap = real'(meas_cycles * 4) / real'(meas_act);
     $display("  data-bus utilization %0.1f %%, mean ACT gap %0.1f CK", util, act_gap);
-    if (util < MIN_RANDOM_UTIL)
-      fail($sformatf("random-read utilization %0.1f %% below %0d %%", util, MIN_RANDOM_UTIL));
+    `FAIL_IF(util < MIN_RANDOM_UTIL, $sformatf("random-read utilization %0.1f %% below %0d %%",
+                                               util, MIN_RANDOM_UTIL))
     drain();
     refresh_on = 0;
     wait_refresh_done();
@@ -1482,8 +1495,8 @@ module tb_bank;
     refresh_on = 0;
     measure_window(200, 4000);
     $display("  %0d column commands, largest gap %0d CK", meas_col_gaps + 1, meas_max_col_gap);
-    if (meas_max_col_gap != 16)
-      fail($sformatf("row-hit column gap reached %0d CK, not 16", meas_max_col_gap));
+    `FAIL_IF(meas_max_col_gap != 16, $sformatf("row-hit column gap reached %0d CK, not 16",
+                                               meas_max_col_gap))
     drain();
   endtask
 
@@ -1525,6 +1538,7 @@ module tb_bank;
   initial begin
     void'($urandom(SEED));
     errors      = 0;
+    passed      = 0;
     cycle       = 0;
     measure     = 0;
     traffic_on  = 0;
@@ -1563,11 +1577,9 @@ module tb_bank;
              n_cmd[CMD_PDE], n_cmd[CMD_PDX]);
     $display("entries issued %0d, sequence acks %0d, refresh acks %0d", n_issued_entries,
              n_seq_acks, n_ref_acks);
-    if (n_issued_entries == 0 || n_seq_acks == 0 || n_ref_acks == 0 || n_switch_cases == 0)
-      fail("a check never ran");
-    if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    `FAIL_IF(n_issued_entries == 0 || n_seq_acks == 0 || n_ref_acks == 0 || n_switch_cases == 0,
+             "a check never ran")
+    finish_test();
   end
 
 endmodule

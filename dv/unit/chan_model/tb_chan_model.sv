@@ -94,13 +94,31 @@ module tb_chan_model;
   logic    [             7:0] slot_mr_data [NUM_PHASES];
   logic    [PHASE_DATA_W-1:0] write_plan   [int];
   logic    [PHASE_DATA_W-1:0] read_seen    [int];
-  int                         checks = 0;
+  int                         passed = 0;
   int                         failures = 0;
+
+  function automatic void finish_test();
+    $display("chan_model: %0d passed, %0d failed", passed, failures);
+    if (failures == 0 && passed > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "chan_model failed");
+    end
+  endfunction
 
   function automatic void fail(string message);
     failures++;
     $display("%%Error: %0t tb: %s", $realtime, message);
   endfunction
+
+  // Counted check, the message is built only on failure
+  `define FAIL_IF(bad, msg) \
+    begin \
+      if (bad) fail(msg); \
+      else passed++; \
+    end
 
   function automatic void clear_slots();
     for (int p = 0; p < NUM_PHASES; p++) begin
@@ -182,11 +200,11 @@ module tb_chan_model;
     for (int k = 0; k < 8; k++) begin
       want = {base + 16'(2 * k + 1), base + 16'(2 * k)};
       if (inverted) want = ~want;
-      checks++;
-      if (!read_seen.exists(first + k))
-        fail($sformatf("read phase %0d of cycle %0d missing", k, issued));
-      else if (read_seen[first+k] !== want)
-        fail($sformatf("read phase %0d: 0x%08h, expected 0x%08h", k, read_seen[first+k], want));
+      `FAIL_IF(!read_seen.exists(first + k), $sformatf(
+               "read phase %0d of cycle %0d missing", k, issued))
+      if (read_seen.exists(first + k))
+        `FAIL_IF(read_seen[first+k] !== want, $sformatf(
+                 "read phase %0d: 0x%08h, expected 0x%08h", k, read_seen[first+k], want))
     end
   endfunction
 
@@ -233,8 +251,7 @@ module tb_chan_model;
     // Delay codes
     for (int i = 0; i < NUM_DLY; i++) dly_access(1'b1, i, DLY_CODE[POINT][i], code);
     dly_access(1'b0, 5, 8'h00, code);
-    checks++;
-    if (code !== DLY_CODE[POINT][5]) fail($sformatf("delay code 5 read 0x%02h", code));
+    `FAIL_IF(code !== DLY_CODE[POINT][5], $sformatf("delay code 5 read 0x%02h", code))
 
     // Legal gaps, tRCD met exactly
     idle(2);
@@ -250,9 +267,8 @@ module tb_chan_model;
     step();
     idle(20);
     expect_burst(rd_cycle, 0, 16'ha500, 1'b0);
-    checks++;
-    if (model_errors != 0) fail($sformatf("legal sequence gave %0d model errors", model_errors));
-    if (act_cycle + 7 != rd_cycle - 10) fail("sequence cycles shifted");
+    `FAIL_IF(model_errors != 0, $sformatf("legal sequence gave %0d model errors", model_errors))
+    `FAIL_IF(act_cycle + 7 != rd_cycle - 10, "sequence cycles shifted")
 
     // Wrong delay code corrupts read data
     dly_access(1'b1, 2, 8'h00, code);
@@ -271,25 +287,19 @@ module tb_chan_model;
     put(0, CMD_RD, 1, 16'h000);
     step();
     idle(20);
-    checks++;
-    if (model_errors != errors_before + 1)
-      fail($sformatf("short tRCD gave %0d model errors, expected 1", model_errors - errors_before));
+    `FAIL_IF(model_errors != errors_before + 1, $sformatf(
+             "short tRCD gave %0d model errors, expected 1", model_errors - errors_before))
 
     // Result
-    if (clkc_errors != 0) fail($sformatf("clock model reported %0d errors", clkc_errors));
-    if (failures == 0 && checks > 0) $display("TEST PASSED");
-    else begin
-      $display("TEST FAILED (%0d of %0d checks)", failures, checks);
-      $fatal(1, "tb_chan_model failed");
-    end
-    $finish;
+    `FAIL_IF(clkc_errors != 0, $sformatf("clock model reported %0d errors", clkc_errors))
+    finish_test();
   end
 
   // Watchdog
   initial begin
     #(real'(MAX_CYCLES) * real'(CLK_PERIOD_PS[POINT]) * 1ps);
-    $display("TEST FAILED (watchdog)");
-    $fatal(1, "tb_chan_model hung");
+    fail("watchdog");
+    finish_test();
   end
 
 endmodule

@@ -14,6 +14,7 @@ module tb_phyif;
   logic clk;
   logic rst_n;
   int   errors;
+  int   passed;
 
   lx_cfg_if cfg ();
   lx_seq_if seq ();
@@ -81,11 +82,30 @@ module tb_phyif;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+
+  function automatic void finish_test();
+    $display("phyif: %0d passed, %0d failed", passed, errors);
+    if (errors == 0 && passed > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "phyif failed");
+    end
+  endfunction
+
   task automatic fail(input string message);
     errors++;
     $display("ERROR %0t: %s", $time, message);
-    if (errors > 20) $fatal(1, "too many errors");
+    if (errors > 20) finish_test();
   endtask
+
+  // Counted check, the message is built only on failure
+  `define FAIL_IF(bad, msg) \
+    begin \
+      if (bad) fail(msg); \
+      else passed++; \
+    end
 
   // ---------------------------------------------------------------------------
   // Configuration and cycle count
@@ -128,7 +148,7 @@ module tb_phyif;
     if (en) begin
       data = buffer_data[port][slot][beat];
       mask = buffer_mask[port][slot][beat];
-      if (!slot_busy[port][slot]) fail($sformatf("read of free write slot %0d/%0d", port, slot));
+      `FAIL_IF(!slot_busy[port][slot], $sformatf("read of free write slot %0d/%0d", port, slot))
     end
     if (release_slot) begin
       slot_busy[port][slot] = 1'b0;
@@ -449,11 +469,12 @@ module tb_phyif;
     if (rst_n) begin
       // Pins carry the previous cycle's slots
       for (int i = 0; i < NUM_PHASES; i++) begin
-        if (phy_cmd[i] != 4'(last_slot[i].cmd) || phy_cmd_bank[i] != last_slot[i].bank
+        `FAIL_IF(
+            phy_cmd[i] != 4'(last_slot[i].cmd) || phy_cmd_bank[i] != last_slot[i].bank
             || phy_cmd_addr[i] != last_slot[i].addr || phy_cmd_bl32[i] != last_slot[i].bl32
             || phy_cmd_masked[i] != last_slot[i].masked
-            || phy_cmd_mr_addr[i] != last_slot[i].mr_addr)
-          fail($sformatf("pin slot %0d does not follow the command", i));
+            || phy_cmd_mr_addr[i] != last_slot[i].mr_addr,
+            $sformatf("pin slot %0d does not follow the command", i))
       end
 
       // Write data at exactly the expected phases
@@ -461,19 +482,21 @@ module tb_phyif;
         longint index;
         index = 4 * cycle + i;
         if (expect_write.exists(index)) begin
-          if (!phy_wrdata_en[i]) fail($sformatf("write phase %0d missing", index));
-          else if (phy_wrdata[i] != expect_write[index].data
-                   || phy_wrdata_mask[i] != expect_write[index].mask)
-            fail($sformatf(
-                 "write phase %0d: data %h mask %h, expected %h %h",
-                 index,
-                 phy_wrdata[i],
-                 phy_wrdata_mask[i],
-                 expect_write[index].data,
-                 expect_write[index].mask
-                 ));
+          `FAIL_IF(!phy_wrdata_en[i], $sformatf("write phase %0d missing", index))
+          if (phy_wrdata_en[i])
+            `FAIL_IF(
+                phy_wrdata[i] != expect_write[index].data
+                   || phy_wrdata_mask[i] != expect_write[index].mask,
+                $sformatf(
+                "write phase %0d: data %h mask %h, expected %h %h",
+                index,
+                phy_wrdata[i],
+                phy_wrdata_mask[i],
+                expect_write[index].data,
+                expect_write[index].mask
+                ))
           expect_write.delete(index);
-        end else if (phy_wrdata_en[i]) fail($sformatf("write phase %0d not expected", index));
+        end else `FAIL_IF(phy_wrdata_en[i], $sformatf("write phase %0d not expected", index))
       end
 
       // Read beats and their errors
@@ -486,18 +509,19 @@ module tb_phyif;
         if (port >= NUM_PORTS || !owed[port][slot][rret.beat])
           fail($sformatf("read beat %0d/%0d/%0d not owed", port, slot, rret.beat));
         else begin
-          if (rret.err != expect_err[port][slot][rret.beat]) fail("read error flag wrong");
-          if (rret.data != expect_read[port][slot][rret.beat])
-            fail($sformatf("read data %0d/%0d/%0d wrong", port, slot, rret.beat));
-          if (rret.last != (rret.beat == owed_last[port][slot])) fail("read last flag wrong");
+          `FAIL_IF(rret.err != expect_err[port][slot][rret.beat], "read error flag wrong")
+          `FAIL_IF(rret.data != expect_read[port][slot][rret.beat], $sformatf(
+                   "read data %0d/%0d/%0d wrong", port, slot, rret.beat))
+          `FAIL_IF(rret.last != (rret.beat == owed_last[port][slot]), "read last flag wrong")
           owed[port][slot][rret.beat] = 1'b0;
           if (owed[port][slot] == '0) reads_open--;
         end
       end
 
       if (seq.mrr_valid) begin
-        if (expect_mrr.size() == 0) fail("MRR data not expected");
-        else if (seq.mrr_data != expect_mrr.pop_front()) fail("MRR data wrong");
+        `FAIL_IF(expect_mrr.size() == 0, "MRR data not expected")
+        if (expect_mrr.size() != 0)
+          `FAIL_IF(seq.mrr_data != expect_mrr.pop_front(), "MRR data wrong")
       end
 
       if (rd_missing) count_missing++;
@@ -530,7 +554,7 @@ module tb_phyif;
       if (dly.ack) begin
         dly_done++;
         if (dly.we) codes_model[dly.idx] = dly.wdata;
-        else if (dly.rdata != codes_model[dly.idx]) fail("delay code read back wrong");
+        else `FAIL_IF(dly.rdata != codes_model[dly.idx], "delay code read back wrong")
       end
       if ((!dly.req || dly.ack) && $urandom_range(3) == 0) begin
         dly.req   <= 1'b1;
@@ -542,8 +566,8 @@ module tb_phyif;
         dly.req <= 1'b0;
       end
 
-      if (dly_seen < dly_done || dly_seen > dly_done + 1 || dly_sent > dly_done + 1)
-        fail($sformatf("delay codes: %0d sent, %0d seen, %0d acked", dly_sent, dly_seen, dly_done));
+      `FAIL_IF(dly_seen < dly_done || dly_seen > dly_done + 1 || dly_sent > dly_done + 1, $sformatf(
+               "delay codes: %0d sent, %0d seen, %0d acked", dly_sent, dly_seen, dly_done))
 
       // PHY: ack once per request after a random delay
       phy_dly_ack <= 1'b0;
@@ -595,7 +619,7 @@ module tb_phyif;
       @(posedge clk);
       wait_cycles++;
     end
-    if (wait_cycles >= 2000) fail("traffic did not drain");
+    `FAIL_IF(wait_cycles >= 2000, "traffic did not drain")
     repeat (8) @(posedge clk);
   endtask
 
@@ -605,6 +629,7 @@ module tb_phyif;
 
     void'($urandom(SEED));
     errors           = 0;
+    passed           = 0;
     count_writes     = 0;
     count_reads      = 0;
     count_beats      = 0;
@@ -633,10 +658,10 @@ module tb_phyif;
       // A new timing set between two halves of traffic, with nothing in flight
       repeat (CONFIG_CYCLES / 2) @(posedge clk);
       drain();
-      if (count_missing != count_drops)
-        fail($sformatf("%0d missing reported, %0d dropped", count_missing, count_drops));
-      if (count_unexpected != count_spurious)
-        fail($sformatf("%0d unexpected reported, %0d sent", count_unexpected, count_spurious));
+      `FAIL_IF(count_missing != count_drops, $sformatf(
+               "%0d missing reported, %0d dropped", count_missing, count_drops))
+      `FAIL_IF(count_unexpected != count_spurious, $sformatf(
+               "%0d unexpected reported, %0d sent", count_unexpected, count_spurious))
       @(negedge clk);
       set_latency();
       repeat (2) @(posedge clk);
@@ -657,13 +682,12 @@ module tb_phyif;
              count_reads, count_beats, count_mrr, count_late, releases);
     $display("missing bursts %0d, bursts at the window edge %0d, stray cycles %0d", count_drops,
              count_edge, count_spurious);
-    if (count_writes == 0 || count_reads == 0 || count_mrr == 0 || count_drops == 0
-        || count_spurious == 0 || count_late == 0 || count_edge == 0)
-      fail("a scenario was never reached");
+    `FAIL_IF(
+        count_writes == 0 || count_reads == 0 || count_mrr == 0 || count_drops == 0
+        || count_spurious == 0 || count_late == 0 || count_edge == 0,
+        "a scenario was never reached")
 
-    if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -18,6 +18,7 @@ module tb_refresh;
   logic rst_n;
   logic refresh_issued;
   int   errors;
+  int   passed;
 
   lx_cfg_if cfg ();
   lx_seq_if seq ();
@@ -35,11 +36,30 @@ module tb_refresh;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+
+  function automatic void finish_test();
+    $display("refresh: %0d passed, %0d failed", passed, errors);
+    if (errors == 0 && passed > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "refresh failed");
+    end
+  endfunction
+
   task automatic fail(input string message);
     errors++;
     $display("ERROR %0t: %s", $time, message);
-    if (errors > 20) $fatal(1, "too many errors");
+    if (errors > 20) finish_test();
   endtask
+
+  // Counted check, the message is built only on failure
+  `define FAIL_IF(bad, msg) \
+    begin \
+      if (bad) fail(msg); \
+      else passed++; \
+    end
 
   // ---------------------------------------------------------------------------
   // Configuration
@@ -553,8 +573,8 @@ module tb_refresh;
           next_debt -= 1;
           count_pb++;
           banks_since_srx[refr.ref_bank] <= 1'b1;
-          if (round_banks[refr.ref_bank])
-            fail($sformatf("bank %0d refreshed twice in a round", refr.ref_bank));
+          `FAIL_IF(round_banks[refr.ref_bank], $sformatf(
+                   "bank %0d refreshed twice in a round", refr.ref_bank))
           if ((round_banks | (8'd1 << refr.ref_bank)) == 8'hff) begin
             round_banks <= '0;
             count_rounds++;
@@ -571,17 +591,17 @@ module tb_refresh;
       end
 
       // Debt limits and agreement with the design
-      if (next_debt > postpone) fail($sformatf("debt %0d above postpone %0d", next_debt, postpone));
-      if (next_debt < -pullin) fail($sformatf("debt %0d below pull-in %0d", next_debt, pullin));
-      if (int'(dut.debt_q) != debt) fail($sformatf("design debt %0d, model %0d", dut.debt_q, debt));
+      `FAIL_IF(next_debt > postpone, $sformatf("debt %0d above postpone %0d", next_debt, postpone))
+      `FAIL_IF(next_debt < -pullin, $sformatf("debt %0d below pull-in %0d", next_debt, pullin))
+      `FAIL_IF(int'(dut.debt_q) != debt, $sformatf("design debt %0d, model %0d", dut.debt_q, debt))
 
       // Pull-in reaches its floor on a long idle stretch with the bank eager
       if (idle && pwr == PWR_ACTIVE && !lazy && pd_idle == 0 && !sr_enable) begin
         settle <= settle + 1;
         if (pullin_settle != 0 && settle == pullin_settle) begin
           count_pullin++;
-          if (debt > (all_bank ? 8 : 1) - pullin + int'(pullin_slack))
-            fail($sformatf("pull-in stopped at debt %0d, limit %0d", debt, pullin));
+          `FAIL_IF(debt > (all_bank ? 8 : 1) - pullin + int'(pullin_slack),
+                   $sformatf("pull-in stopped at debt %0d, limit %0d", debt, pullin))
         end
       end else settle <= 0;
 
@@ -591,37 +611,36 @@ module tb_refresh;
       sr_req_q   <= refr.sr_req;
       wake_req_q <= refr.wake_req;
       if (refr.pd_req && !pd_req_q) begin
-        if (pd_idle == 0 || idle_count < pd_idle)
-          fail($sformatf("power-down requested after %0d idle cycles", idle_count));
+        `FAIL_IF(pd_idle == 0 || idle_count < pd_idle,
+                 $sformatf("power-down requested after %0d idle cycles", idle_count))
       end
       if (refr.sr_req && !sr_req_q) begin
-        if (!sr_enable || idle_count < sr_idle) fail("self-refresh requested too early");
-        if (!refab_since_srx && banks_since_srx != 8'hff)
-          fail("self-refresh requested with no refresh since exit");
+        `FAIL_IF(!sr_enable || idle_count < sr_idle, "self-refresh requested too early")
+        `FAIL_IF(!refab_since_srx && banks_since_srx != 8'hff,
+                 "self-refresh requested with no refresh since exit")
       end
       prev_pwr <= pwr;
       if (pwr == PWR_PD && prev_pwr == PWR_ACTIVE) count_pd++;
       if (pwr == PWR_SR && prev_pwr == PWR_ACTIVE && owned) count_sr++;
 
       // Power-state requests only while idle, one at a time
-      if ((refr.pd_req || refr.sr_req) && (!idle || refr.ref_req))
-        fail("power-state request while busy or refreshing");
-      if (refr.pd_req && (refr.sr_req || pwr != PWR_ACTIVE))
-        fail("power-down request out of place");
-      if (refr.sr_req && pwr != PWR_ACTIVE && pwr != PWR_PD)
-        fail("self-refresh request out of place");
-      if (refr.wake_req && pwr == PWR_ACTIVE) fail("wake request while active");
+      `FAIL_IF((refr.pd_req || refr.sr_req) && (!idle || refr.ref_req),
+               "power-state request while busy or refreshing")
+      `FAIL_IF(refr.pd_req && (refr.sr_req || pwr != PWR_ACTIVE), "power-down request out of place")
+      `FAIL_IF(refr.sr_req && pwr != PWR_ACTIVE && pwr != PWR_PD,
+               "self-refresh request out of place")
+      `FAIL_IF(refr.wake_req && pwr == PWR_ACTIVE, "wake request while active")
 
       // Wake within a few cycles of traffic or a firmware command
       if (owned && pwr != PWR_ACTIVE && !refr.wake_req
           && (seq.port_req != '0 || seq.cmd_req || seq.pm_wake))
         wake_pending <= wake_pending + 1;
       else wake_pending <= 0;
-      if (wake_pending > WAKE_LIMIT) fail("no wake on traffic");
+      `FAIL_IF(wake_pending > WAKE_LIMIT, "no wake on traffic")
       if (refr.wake_req && !wake_req_q) begin
-        if (!owned) fail("wake requested for a state the sequencer owns");
-        else if (seq.port_req != '0 || !idle) count_wake_traffic++;
-        else if (pwr == PWR_PD) count_wake_refresh++;
+        `FAIL_IF(!owned, "wake requested for a state the sequencer owns")
+        if (owned && (seq.port_req != '0 || !idle)) count_wake_traffic++;
+        else if (owned && pwr == PWR_PD) count_wake_refresh++;
       end
 
       // REFPB picks an idle closed bank of the round, then an idle open one
@@ -635,9 +654,10 @@ module tb_refresh;
         idle_closed = idle_any & ~open_q;
         if (idle_closed != '0 && !idle_closed[refr.ref_bank])
           fail($sformatf("REFPB to bank %0d while an idle closed bank was left", refr.ref_bank));
-        else if (idle_any != '0 && !idle_any[refr.ref_bank])
-          fail($sformatf("REFPB to bank %0d while an idle bank was left", refr.ref_bank));
-        if (round_q[refr.ref_bank]) fail("REFPB to a bank already refreshed in the round");
+        else
+          `FAIL_IF(idle_any != '0 && !idle_any[refr.ref_bank], $sformatf(
+                   "REFPB to bank %0d while an idle bank was left", refr.ref_bank))
+        `FAIL_IF(round_q[refr.ref_bank], "REFPB to a bank already refreshed in the round")
       end
 
       // Catch-up keeps a REFAB requested until it is done
@@ -645,17 +665,17 @@ module tb_refresh;
           && debt >= 8 - pullin)
         catchup_idle <= catchup_idle + 1;
       else catchup_idle <= 0;
-      if (catchup_idle > 3) fail("catch-up not refreshing");
+      `FAIL_IF(catchup_idle > 3, "catch-up not refreshing")
       ref_req_q <= refr.ref_req;
       catchup_q <= seq.ref_catchup;
-      if (catchup_q && refr.ref_req && !ref_req_q && !refr.ref_all)
-        fail("catch-up refresh is not REFAB");
+      `FAIL_IF(catchup_q && refr.ref_req && !ref_req_q && !refr.ref_all,
+               "catch-up refresh is not REFAB")
 
       // Only urgent refresh is raised while the sequencer blocks, catch-up aside
       pm_block_q <= seq.pm_block;
       if (refr.ref_req && !ref_req_q && pm_block_q && !catchup_q) begin
-        if (!refr.ref_urgent) fail("non-urgent refresh raised while the sequencer blocks");
-        else count_blocked++;
+        `FAIL_IF(!refr.ref_urgent, "non-urgent refresh raised while the sequencer blocks")
+        if (refr.ref_urgent) count_blocked++;
       end
       if (sequence_state == SQ_CHG_CATCHUP && catchup_wait == 0 && !refab_since_srx
           && banks_since_srx != 8'hff)
@@ -664,9 +684,9 @@ module tb_refresh;
       // Catch-up result
       if (seq.ref_catchup_done && sequence_state == SQ_CHG_CATCHUP) begin
         count_catchup++;
-        if (debt > postpone - 8) fail($sformatf("catch-up done at debt %0d", debt));
-        if (!refab_since_srx && banks_since_srx != 8'hff)
-          fail("catch-up done with no refresh since exit");
+        `FAIL_IF(debt > postpone - 8, $sformatf("catch-up done at debt %0d", debt))
+        `FAIL_IF(!refab_since_srx && banks_since_srx != 8'hff,
+                 "catch-up done with no refresh since exit")
       end
     end
   end
@@ -697,6 +717,7 @@ module tb_refresh;
 
     void'($urandom(SEED));
     errors             = 0;
+    passed             = 0;
     count_pb           = 0;
     count_ab           = 0;
     count_rounds       = 0;
@@ -726,8 +747,8 @@ module tb_refresh;
       repeat (reset_at) @(posedge clk);
       rst_n <= 1'b0;
 
-      if (all_bank && count_ab == ab_before) fail("no REFAB issued in all-bank mode");
-      if (!all_bank && count_pb == pb_before) fail("no REFPB issued in per-bank mode");
+      `FAIL_IF(all_bank && count_ab == ab_before, "no REFAB issued in all-bank mode")
+      `FAIL_IF(!all_bank && count_pb == pb_before, "no REFPB issued in per-bank mode")
     end
 
     $display("REFPB %0d, REFAB %0d, rounds %0d, urgent %0d, pull-in checks %0d", count_pb,
@@ -737,14 +758,13 @@ module tb_refresh;
     $display("catch-ups %0d, of which %0d started with no refresh since exit", count_catchup,
              count_catchup_rule);
     $display("urgent refresh raised while the sequencer blocks %0d", count_blocked);
-    if (count_rounds == 0 || count_pd == 0 || count_sr == 0 || count_wake_traffic == 0
+    `FAIL_IF(
+        count_rounds == 0 || count_pd == 0 || count_sr == 0 || count_wake_traffic == 0
         || count_wake_refresh == 0 || count_catchup == 0 || count_catchup_rule == 0
-        || count_pullin == 0 || count_urgent == 0 || count_blocked == 0)
-      fail("a scenario was never reached");
+        || count_pullin == 0 || count_urgent == 0 || count_blocked == 0,
+        "a scenario was never reached")
 
-    if (errors != 0) $fatal(1, "%0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    finish_test();
   end
 
 endmodule

@@ -15,20 +15,32 @@ module tb_regs;
   logic clk;
   logic rst_n;
   int   errors;
-  int   checks;
+  int   passed;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+
+  function automatic void finish_test();
+    $display("regs: %0d passed, %0d failed", passed, errors);
+    if (errors == 0 && passed > 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "regs failed");
+    end
+  endfunction
+
   function automatic void fail(input string message);
     errors++;
     $display("ERROR %0t: %s", $time, message);
-    if (errors > 40) $fatal(1, "too many errors");
+    if (errors > 40) finish_test();
   endfunction
 
   function automatic void check(input bit condition, input string message);
-    checks++;
     if (!condition) fail(message);
+    else passed++;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -383,7 +395,6 @@ module tb_regs;
     check(header.size() == count, "header names repeat");
     build_expected();
     foreach (expected[name]) begin
-      checks++;
       if (!header.exists(name)) begin
         fail($sformatf("header lacks %s", name));
       end else begin
@@ -392,6 +403,8 @@ module tb_regs;
           fail($sformatf(
                "%s is 0x%0h in the header, 0x%0h in the package", name, header[name], expected[name]
                ));
+        end else begin
+          passed++;
         end
       end
     end
@@ -861,11 +874,12 @@ module tb_regs;
     check(waited <= 2 * NUM_DLY + 2, $sformatf("load took %0d cycles", waited));
     check(cfg.timing == t.timing, $sformatf("active set later loading table %0d", point));
     for (int i = 0; i < NUM_DLY; i++) expected.push_back($sformatf("%0d %02h", i, t.dly[i]));
-    checks++;
     if (dly_log != expected) begin
       fail($sformatf("delay codes of table %0d", point));
       $display("  expected %p", expected);
       $display("  seen     %p", dly_log);
+    end else begin
+      passed++;
     end
   endtask
 
@@ -924,7 +938,7 @@ module tb_regs;
   initial begin
     void'($urandom(SEED));
     errors  = 0;
-    checks  = 0;
+    passed  = 0;
     rst_n   = 1'b0;
     psel    = 1'b0;
     penable = 1'b0;
@@ -968,14 +982,11 @@ module tb_regs;
 
     // Every header value was compared with the package or used on the bus
     foreach (header[name]) begin
-      checks++;
-      if (!used.exists(name)) fail($sformatf("header value %s is not checked", name));
+      check(used.exists(name), $sformatf("header value %s is not checked", name));
     end
 
-    $display("%0d header values, %0d checks, %0d errors", header.size(), checks, errors);
-    if (errors != 0) $fatal(1, "TEST FAILED");
-    $display("TEST PASSED");
-    $finish;
+    $display("%0d header values", header.size());
+    finish_test();
   end
 
 endmodule
