@@ -50,8 +50,6 @@ module lx_axi_port_rsplit
   localparam int AR_DEPTH = 2;
   localparam int PAGE_W = 12;
   localparam logic [1:0] BURST_FIXED = 2'd0;
-  localparam logic [1:0] BURST_WRAP = 2'd2;
-  localparam logic [2:0] SIZE_MAX = 3'd4;
 
   // ---------------------------------------------------------------------------
   // AR skid buffer
@@ -96,14 +94,20 @@ module lx_axi_port_rsplit
   logic [PAGE_W-1:0] load_sum;
   logic [PAGE_W-1:0] load_last;
 
+  lx_axi_port_burst u_burst (
+      .len         (ar_len[3:0]),
+      .size        (ar_size),
+      .burst       (ar_burst),
+      .size_clamped(load_size),
+      .size_mask   (load_size_mask),
+      .wrap        (load_wrap),
+      .wrap_mask   (load_wrap_mask)
+  );
+
   always_comb begin
-    load_size      = (ar_size > SIZE_MAX) ? SIZE_MAX : ar_size;
-    load_size_mask = 4'((5'd1 << load_size) - 5'd1);
-    load_wrap      = (ar_burst == BURST_WRAP);
-    load_wrap_mask = ({4'b0, ar_len[3:0]} << load_size) | {4'b0, load_size_mask};
-    load_aligned   = ar_addr[PAGE_W-1:0] & ~PAGE_W'(load_size_mask);
-    load_span      = {4'b0, ar_len} << load_size;
-    load_sum       = load_aligned + load_span;
+    load_aligned = ar_addr[PAGE_W-1:0] & ~PAGE_W'(load_size_mask);
+    load_span    = {4'b0, ar_len} << load_size;
+    load_sum     = load_aligned + load_span;
 
     // Address of the last beat. A wrap ends just below its start.
     if (load_wrap) begin

@@ -62,8 +62,6 @@ module lx_axi_port_wr
   localparam int BLOCK_BYTES = BEATS_PER_SLOT * WORD_BYTES;
   localparam int HALF_BYTES = BLOCK_BYTES / 2;
   localparam logic [1:0] BURST_FIXED = 2'd0;
-  localparam logic [1:0] BURST_WRAP = 2'd2;
-  localparam logic [2:0] SIZE_MAX = 3'd4;
 
   // ---------------------------------------------------------------------------
   // AW skid buffer
@@ -99,19 +97,20 @@ module lx_axi_port_wr
   // ---------------------------------------------------------------------------
   // Burst decode of the AW at the head
   // ---------------------------------------------------------------------------
-  logic [2:0] load_size;
+  logic [2:0] unused_size;
   logic [3:0] load_size_mask;
   logic [7:0] load_wrap_mask;
   logic       load_wrap;
 
-  always_comb begin
-    load_size      = (aw_size > SIZE_MAX) ? SIZE_MAX : aw_size;
-    load_size_mask = 4'((5'd1 << load_size) - 5'd1);
-    load_wrap      = (aw_burst == BURST_WRAP);
-
-    // A legal wrap length is 2^n - 1, so the container mask needs no adder
-    load_wrap_mask = ({4'b0, aw_len[3:0]} << load_size) | {4'b0, load_size_mask};
-  end
+  lx_axi_port_burst u_burst (
+      .len         (aw_len[3:0]),
+      .size        (aw_size),
+      .burst       (aw_burst),
+      .size_clamped(unused_size),
+      .size_mask   (load_size_mask),
+      .wrap        (load_wrap),
+      .wrap_mask   (load_wrap_mask)
+  );
 
   // ---------------------------------------------------------------------------
   // Beat engine

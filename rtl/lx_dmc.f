@@ -37,6 +37,7 @@ rtl/lx_sync.sv
 rtl/lx_ram_1r1w.sv
 rtl/lx_axi_port_fifo.sv
 rtl/lx_axi_port_map.sv
+rtl/lx_axi_port_burst.sv
 rtl/lx_axi_port_wr.sv
 rtl/lx_axi_port_wchunk.sv
 rtl/lx_axi_port_rsplit.sv
