@@ -5,40 +5,45 @@
 module lx_axi_port_rob
   import lx_pkg::*;
 #(
-    parameter int PORT = 0
+    parameter int PORT   = 0,
+    parameter int SLOTS  = NUM_SLOTS,
+    parameter int ID_W   = AXI_ID_W,
+    parameter int DATA_W = AXI_DATA_W,
+
+    localparam int INDEX_W = $clog2(SLOTS)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Slot allocation from the splitter
-    output logic                alloc_ready,
-    output logic [  SLOT_W-1:0] alloc_slot,
-    input  logic                alloc,
-    input  logic [AXI_ID_W-1:0] alloc_id,
-    input  logic [         5:0] alloc_start,
-    input  logic [         5:0] alloc_end,
-    input  logic [         3:0] alloc_size_mask,
-    input  logic [         5:0] alloc_wrap_mask,
-    input  logic                alloc_last,
-    input  logic                alloc_decerr,
+    output logic               alloc_ready,
+    output logic [INDEX_W-1:0] alloc_slot,
+    input  logic               alloc,
+    input  logic [   ID_W-1:0] alloc_id,
+    input  logic [        5:0] alloc_start,
+    input  logic [        5:0] alloc_end,
+    input  logic [        3:0] alloc_size_mask,
+    input  logic [        5:0] alloc_wrap_mask,
+    input  logic               alloc_last,
+    input  logic               alloc_decerr,
 
     // Returned read beats
     lx_rret_if.port rret,
 
     // AXI read data
-    output logic [  AXI_ID_W-1:0] rid,
-    output logic [AXI_DATA_W-1:0] rdata,
-    output logic [           1:0] rresp,
-    output logic                  rlast,
-    output logic                  rvalid,
-    input  logic                  rready,
+    output logic [  ID_W-1:0] rid,
+    output logic [DATA_W-1:0] rdata,
+    output logic [       1:0] rresp,
+    output logic              rlast,
+    output logic              rvalid,
+    input  logic              rready,
 
     output logic busy
 );
 
-  localparam int NUM_IDS = 1 << AXI_ID_W;
+  localparam int NUM_IDS = 1 << ID_W;
   localparam int OUT_DEPTH = 2;
-  localparam int OUT_W = AXI_DATA_W + AXI_ID_W + 2 + 1;
+  localparam int OUT_W = DATA_W + ID_W + 2 + 1;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
@@ -46,23 +51,23 @@ module lx_axi_port_rob
   // ---------------------------------------------------------------------------
   // Slot state
   // ---------------------------------------------------------------------------
-  logic [NUM_SLOTS-1:0] used_q;
-  logic [NUM_SLOTS-1:0] ready_q;
-  logic [NUM_SLOTS-1:0] err_q;
-  logic [NUM_SLOTS-1:0] decerr_q;
-  logic [NUM_SLOTS-1:0] head_q;
-  logic [NUM_SLOTS-1:0] has_next_q;
-  logic [NUM_SLOTS-1:0] last_q;
-  logic [   SLOT_W-1:0] next_q     [NUM_SLOTS];
-  logic [ AXI_ID_W-1:0] id_q       [NUM_SLOTS];
-  logic [          5:0] start_q    [NUM_SLOTS];
-  logic [          5:0] end_q      [NUM_SLOTS];
-  logic [          3:0] size_mask_q[NUM_SLOTS];
-  logic [          5:0] wrap_mask_q[NUM_SLOTS];
+  logic [  SLOTS-1:0] used_q;
+  logic [  SLOTS-1:0] ready_q;
+  logic [  SLOTS-1:0] err_q;
+  logic [  SLOTS-1:0] decerr_q;
+  logic [  SLOTS-1:0] head_q;
+  logic [  SLOTS-1:0] has_next_q;
+  logic [  SLOTS-1:0] last_q;
+  logic [INDEX_W-1:0] next_q     [  SLOTS];
+  logic [   ID_W-1:0] id_q       [  SLOTS];
+  logic [        5:0] start_q    [  SLOTS];
+  logic [        5:0] end_q      [  SLOTS];
+  logic [        3:0] size_mask_q[  SLOTS];
+  logic [        5:0] wrap_mask_q[  SLOTS];
 
   // Per-ID list of slots in AR order
-  logic [  NUM_IDS-1:0] listed_q;
-  logic [   SLOT_W-1:0] tail_q     [  NUM_IDS];
+  logic [NUM_IDS-1:0] listed_q;
+  logic [INDEX_W-1:0] tail_q     [NUM_IDS];
 
   // ---------------------------------------------------------------------------
   // Allocation
@@ -70,10 +75,10 @@ module lx_axi_port_rob
   always_comb begin
     alloc_ready = 1'b0;
     alloc_slot  = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+    for (int s = SLOTS - 1; s >= 0; s--) begin
       if (!used_q[s]) begin
         alloc_ready = 1'b1;
-        alloc_slot  = s[SLOT_W-1:0];
+        alloc_slot  = s[INDEX_W-1:0];
       end
     end
   end
@@ -81,62 +86,66 @@ module lx_axi_port_rob
   // ---------------------------------------------------------------------------
   // Returned beats
   // ---------------------------------------------------------------------------
-  logic ret_take;
+  logic               ret_take;
+  logic [INDEX_W-1:0] ret_slot;
+  logic [ DATA_W-1:0] ret_data;
 
-  assign ret_take = rret.valid & (rret.port_idx == PORT[PORT_W-1:0]) & used_q[rret.slot] &
-      ~ready_q[rret.slot] & ~decerr_q[rret.slot];
+  assign ret_slot = rret.slot[INDEX_W-1:0];
+  assign ret_data = rret.data[DATA_W-1:0];
+  assign ret_take = rret.valid & (rret.port_idx == PORT[PORT_W-1:0]) & used_q[ret_slot] &
+      ~ready_q[ret_slot] & ~decerr_q[ret_slot];
 
   // ---------------------------------------------------------------------------
   // Return engine
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [5:0]          start;
-    logic [5:0]          stop;
-    logic [3:0]          size_mask;
-    logic [5:0]          wrap_mask;
-    logic [AXI_ID_W-1:0] id;
-    logic                last;
-    logic                zero;
-    logic [1:0]          resp;
+    logic [5:0]      start;
+    logic [5:0]      stop;
+    logic [3:0]      size_mask;
+    logic [5:0]      wrap_mask;
+    logic [ID_W-1:0] id;
+    logic            last;
+    logic            zero;
+    logic [1:0]      resp;
   } visit_t;
 
-  logic                   active_q;
-  logic                   in_burst_q;
-  logic   [   SLOT_W-1:0] cur_slot_q;
-  logic   [          5:0] cur_addr_q;
-  logic   [          5:0] cur_end_q;
-  logic   [          3:0] cur_size_mask_q;
-  logic   [          5:0] cur_wrap_mask_q;
-  logic   [ AXI_ID_W-1:0] cur_id_q;
-  logic                   cur_last_q;
-  logic                   cur_zero_q;
-  logic   [          1:0] cur_resp_q;
-  logic                   pick_valid_q;
-  logic   [   SLOT_W-1:0] pick_slot_q;
+  logic                 active_q;
+  logic                 in_burst_q;
+  logic   [INDEX_W-1:0] cur_slot_q;
+  logic   [        5:0] cur_addr_q;
+  logic   [        5:0] cur_end_q;
+  logic   [        3:0] cur_size_mask_q;
+  logic   [        5:0] cur_wrap_mask_q;
+  logic   [   ID_W-1:0] cur_id_q;
+  logic                 cur_last_q;
+  logic                 cur_zero_q;
+  logic   [        1:0] cur_resp_q;
+  logic                 pick_valid_q;
+  logic   [INDEX_W-1:0] pick_slot_q;
 
-  logic                   out_pop;
-  logic   [          1:0] out_count;
-  logic                   read_q;
-  logic                   space;
-  logic                   issue;
-  logic                   beat_last;
-  logic   [          5:0] beat_top;
-  logic                   pop;
-  logic   [   SLOT_W-1:0] succ;
-  logic                   succ_ok;
-  logic   [NUM_SLOTS-1:0] id_match;
-  logic   [NUM_SLOTS-1:0] wait_hit;
-  logic                   wait_any;
-  logic   [   SLOT_W-1:0] wait_slot;
-  logic                   load;
-  logic   [   SLOT_W-1:0] load_slot;
-  logic                   end_idle;
-  logic                   end_wait;
-  visit_t                 visit           [NUM_SLOTS];
-  visit_t                 succ_visit;
-  visit_t                 pick_visit;
-  visit_t                 wait_visit;
-  visit_t                 load_visit;
+  logic                 out_pop;
+  logic   [        1:0] out_count;
+  logic                 read_q;
+  logic                 space;
+  logic                 issue;
+  logic                 beat_last;
+  logic   [        5:0] beat_top;
+  logic                 pop;
+  logic   [INDEX_W-1:0] succ;
+  logic                 succ_ok;
+  logic   [  SLOTS-1:0] id_match;
+  logic   [  SLOTS-1:0] wait_hit;
+  logic                 wait_any;
+  logic   [INDEX_W-1:0] wait_slot;
+  logic                 load;
+  logic   [INDEX_W-1:0] load_slot;
+  logic                 end_idle;
+  logic                 end_wait;
+  visit_t               visit           [SLOTS];
+  visit_t               succ_visit;
+  visit_t               pick_visit;
+  visit_t               wait_visit;
+  visit_t               load_visit;
 
   // One beat a cycle while the output FIFO, counting the read in flight, has room
   assign space     = ({1'b0, out_count} + {2'b0, read_q}) < OUT_DEPTH[2:0] | out_pop;
@@ -149,7 +158,7 @@ module lx_axi_port_rob
   assign succ_ok   = has_next_q[cur_slot_q] & ready_q[succ];
 
   always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       visit[s].start     = start_q[s];
       visit[s].stop      = end_q[s];
       visit[s].size_mask = size_mask_q[s];
@@ -163,14 +172,14 @@ module lx_axi_port_rob
 
   // At most one head per ID, so the waiting burst's slot is one-hot
   always_comb begin
-    for (int s = 0; s < NUM_SLOTS; s++) id_match[s] = (id_q[s] == cur_id_q);
+    for (int s = 0; s < SLOTS; s++) id_match[s] = (id_q[s] == cur_id_q);
     wait_hit   = head_q & ready_q & id_match;
     wait_any   = |wait_hit;
     wait_slot  = '0;
     wait_visit = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       if (wait_hit[s]) begin
-        wait_slot  = wait_slot | s[SLOT_W-1:0];
+        wait_slot  = wait_slot | s[INDEX_W-1:0];
         wait_visit = wait_visit | visit[s];
       end
     end
@@ -251,21 +260,21 @@ module lx_axi_port_rob
   // ---------------------------------------------------------------------------
   // Round robin from the last slot loaded. The choice is one cycle old, so a
   // slot loaded in the meantime is caught by the check against cur_slot_q.
-  logic [NUM_SLOTS-1:0] cand;
-  logic [NUM_SLOTS-1:0] cand_above;
-  logic [NUM_SLOTS-1:0] above_mask;
-  logic [   SLOT_W-1:0] first_any;
-  logic [   SLOT_W-1:0] first_above;
+  logic [  SLOTS-1:0] cand;
+  logic [  SLOTS-1:0] cand_above;
+  logic [  SLOTS-1:0] above_mask;
+  logic [INDEX_W-1:0] first_any;
+  logic [INDEX_W-1:0] first_above;
 
   always_comb begin
     cand        = head_q & ready_q & ((active_q | in_burst_q) ? ~id_match : '1);
-    above_mask  = ~((NUM_SLOTS'(2'b10) << cur_slot_q) - 1'b1);
+    above_mask  = ~((SLOTS'(2'b10) << cur_slot_q) - 1'b1);
     cand_above  = cand & above_mask;
     first_any   = '0;
     first_above = '0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (cand[s]) first_any = s[SLOT_W-1:0];
-      if (cand_above[s]) first_above = s[SLOT_W-1:0];
+    for (int s = SLOTS - 1; s >= 0; s--) begin
+      if (cand[s]) first_any = s[INDEX_W-1:0];
+      if (cand_above[s]) first_above = s[INDEX_W-1:0];
     end
   end
 
@@ -297,8 +306,8 @@ module lx_axi_port_rob
       listed_q   <= '0;
     end else begin
       if (ret_take) begin
-        if (rret.err) err_q[rret.slot] <= 1'b1;
-        if (rret.last) ready_q[rret.slot] <= 1'b1;
+        if (rret.err) err_q[ret_slot] <= 1'b1;
+        if (rret.last) ready_q[ret_slot] <= 1'b1;
       end
 
       if (pop) begin
@@ -339,22 +348,22 @@ module lx_axi_port_rob
   // ---------------------------------------------------------------------------
   // Data RAM and output FIFO
   // ---------------------------------------------------------------------------
-  logic [AXI_DATA_W-1:0] ram_data;
-  logic [  AXI_ID_W-1:0] read_id_q;
-  logic [           1:0] read_resp_q;
-  logic                  read_last_q;
-  logic                  read_zero_q;
-  logic                  out_valid;
-  logic [     OUT_W-1:0] out_head;
+  logic [DATA_W-1:0] ram_data;
+  logic [  ID_W-1:0] read_id_q;
+  logic [       1:0] read_resp_q;
+  logic              read_last_q;
+  logic              read_zero_q;
+  logic              out_valid;
+  logic [ OUT_W-1:0] out_head;
 
   lx_ram_1r1w #(
-      .DEPTH(NUM_SLOTS * BEATS_PER_SLOT),
-      .WIDTH(AXI_DATA_W)
+      .DEPTH(SLOTS * BEATS_PER_SLOT),
+      .WIDTH(DATA_W)
   ) u_data_ram (
       .clk    (clk),
       .wr_en  (ret_take),
-      .wr_addr({rret.slot, rret.beat}),
-      .wr_data(rret.data),
+      .wr_addr({ret_slot, rret.beat}),
+      .wr_data(ret_data),
       .rd_en  (issue),
       .rd_addr({cur_slot_q, cur_addr_q[5:4]}),
       .rd_data(ram_data)

@@ -62,10 +62,13 @@ module lx_axi_port_chk
     input logic              wb_rd_release,
 
     // Read return
-    input logic              ret_valid,
-    input logic [PORT_W-1:0] ret_port,
-    input logic [SLOT_W-1:0] ret_slot,
-    input logic              ret_last,
+    input logic                  ret_valid,
+    input logic [    PORT_W-1:0] ret_port,
+    input logic [    SLOT_W-1:0] ret_slot,
+    input logic [    BEAT_W-1:0] ret_beat,
+    input logic [AXI_DATA_W-1:0] ret_data,
+    input logic                  ret_err,
+    input logic                  ret_last,
 
     // Slot state
     input logic                  wb_alloc,
@@ -76,6 +79,13 @@ module lx_axi_port_chk
     input logic [BUF_ADDR_W-1:0] wb_ram_wr_index,
     input logic                  rob_alloc,
     input logic [    SLOT_W-1:0] rob_alloc_slot,
+    input logic [  AXI_ID_W-1:0] rob_alloc_id,
+    input logic [           5:0] rob_alloc_start,
+    input logic [           5:0] rob_alloc_end,
+    input logic [           3:0] rob_alloc_size_mask,
+    input logic [           5:0] rob_alloc_wrap_mask,
+    input logic                  rob_alloc_last,
+    input logic                  rob_alloc_decerr,
     input logic                  rob_pop,
     input logic [    SLOT_W-1:0] rob_pop_slot,
     input logic [ NUM_SLOTS-1:0] rob_used,
@@ -435,76 +445,211 @@ module lx_axi_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && r_found |->
       ar_decerr_q[r_entry] == (rresp == 2'b11));
 
+  // ---------------------------------------------------------------------------
+  // Reorder-buffer visits, as in the port proof
+  // ---------------------------------------------------------------------------
+  // Every visit is kept from its slot allocation until its last beat leaves.
+  // A beat must come from the oldest visit of its ID still owing beats, at
+  // that visit's next address, with the words returned for its slot. Entries
+  // are taken from a free list, because a visit of one ID can stay while many
+  // of other IDs come and go.
+  logic [ NUM_SLOTS-1:0]                     ret_live_q;
+  logic [   TRACK_W-1:0]                     slot_visit_q    [NUM_SLOTS];
+  logic [          31:0]                     visit_count_q;
+  logic [          31:0]                     visit_seq_q     [    TRACK];
+  logic [     TRACK-1:0]                     visit_live_q;
+  logic [  AXI_ID_W-1:0]                     visit_id_q      [    TRACK];
+  logic [           5:0]                     visit_addr_q    [    TRACK];
+  logic [           5:0]                     visit_end_q     [    TRACK];
+  logic [           3:0]                     visit_size_q    [    TRACK];
+  logic [           5:0]                     visit_wrap_q    [    TRACK];
+  logic [     TRACK-1:0]                     visit_last_q;
+  logic [     TRACK-1:0]                     visit_decerr_q;
+  logic [     TRACK-1:0]                     visit_err_q;
+  logic [     TRACK-1:0][BEATS_PER_SLOT-1:0] visit_written_q;
+  logic [AXI_DATA_W-1:0]                     visit_data_q    [    TRACK] [BEATS_PER_SLOT];
+
+  logic                                      visit_free;
+  logic [   TRACK_W-1:0]                     visit_new;
+  logic                                      ret_take;
+  logic [   TRACK_W-1:0]                     ret_visit;
+  logic                                      v_found;
+  logic [   TRACK_W-1:0]                     v_entry;
+  logic [           5:0]                     v_addr;
+  logic [           1:0]                     v_word;
+  logic                                      v_final;
+  logic                                      v_zero;
+  logic [AXI_DATA_W-1:0]                     v_data;
+  logic [           1:0]                     v_resp;
+
+  assign ret_take  = ret_mine && ret_live_q[ret_slot];
+  assign ret_visit = slot_visit_q[ret_slot];
+
+  always_comb begin
+    visit_free = 1'b0;
+    visit_new  = '0;
+    v_found    = 1'b0;
+    v_entry    = '0;
+    for (int k = TRACK - 1; k >= 0; k--) begin
+      if (!visit_live_q[k]) begin
+        visit_free = 1'b1;
+        visit_new  = k[TRACK_W-1:0];
+      end
+    end
+    for (int k = 0; k < TRACK; k++) begin
+      if (visit_live_q[k] && (visit_id_q[k] == rid) &&
+          (!v_found || (visit_seq_q[k] < visit_seq_q[v_entry]))) begin
+        v_found = 1'b1;
+        v_entry = k[TRACK_W-1:0];
+      end
+    end
+    v_addr  = visit_addr_q[v_entry];
+    v_word  = v_addr[5:4];
+    v_final = (v_addr | {2'b0, visit_size_q[v_entry]}) == visit_end_q[v_entry];
+    v_zero  = visit_decerr_q[v_entry] || visit_err_q[v_entry];
+    v_data  = v_zero ? '0 : visit_data_q[v_entry][v_word];
+    v_resp  = visit_decerr_q[v_entry] ? 2'b11 : (visit_err_q[v_entry] ? 2'b10 : 2'b00);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ret_live_q    <= '0;
+      visit_count_q <= '0;
+      visit_live_q  <= '0;
+    end else begin
+      if (ret_take && ret_last) ret_live_q[ret_slot] <= 1'b0;
+      if (ret_take) begin
+        visit_data_q[ret_visit][ret_beat]    <= ret_data;
+        visit_written_q[ret_visit][ret_beat] <= 1'b1;
+        if (ret_err) visit_err_q[ret_visit] <= 1'b1;
+      end
+      if (r_fire && v_found) begin
+        visit_addr_q[v_entry] <= (v_addr & ~visit_wrap_q[v_entry]) |
+            (((v_addr | {2'b0, visit_size_q[v_entry]}) + 6'd1) & visit_wrap_q[v_entry]);
+        if (v_final) visit_live_q[v_entry] <= 1'b0;
+      end
+      if (rob_alloc) begin
+        ret_live_q[rob_alloc_slot]   <= !rob_alloc_decerr;
+        slot_visit_q[rob_alloc_slot] <= visit_new;
+        visit_seq_q[visit_new]       <= visit_count_q;
+        visit_live_q[visit_new]      <= 1'b1;
+        visit_id_q[visit_new]        <= rob_alloc_id;
+        visit_addr_q[visit_new]      <= rob_alloc_start;
+        visit_end_q[visit_new]       <= rob_alloc_end;
+        visit_size_q[visit_new]      <= rob_alloc_size_mask;
+        visit_wrap_q[visit_new]      <= rob_alloc_wrap_mask;
+        visit_last_q[visit_new]      <= rob_alloc_last;
+        visit_decerr_q[visit_new]    <= rob_alloc_decerr;
+        visit_err_q[visit_new]       <= 1'b0;
+        visit_written_q[visit_new]   <= '0;
+        visit_count_q                <= visit_count_q + 1'b1;
+      end
+    end
+  end
+
+  a_rob_visit_track :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_alloc |-> visit_free);
+
+  a_rob_reuse_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_alloc |-> !ret_live_q[rob_alloc_slot]);
+
+  a_rob_beat_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> v_found);
+
+  a_rob_beat_written :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && v_found && !v_zero |->
+      visit_written_q[v_entry][v_word]);
+
+  a_rob_beat_data :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && v_found |-> rdata == v_data);
+
+  a_rob_beat_resp :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && v_found |-> rresp == v_resp);
+
+  a_rob_beat_last :
+  assert property (@(posedge clk) disable iff (!rst_n) rvalid && v_found |->
+      rlast == (v_final && visit_last_q[v_entry]));
+
 endmodule
 
 bind lx_axi_port lx_axi_port_chk #(
     .PORT (PORT),
     .ROW_W(ROW_W)
 ) u_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .awid            (awid),
-    .awaddr          (awaddr),
-    .awlen           (awlen),
-    .awsize          (awsize),
-    .awburst         (awburst),
-    .awvalid         (awvalid),
-    .awready         (awready),
-    .wdata           (wdata),
-    .wstrb           (wstrb),
-    .wlast           (wlast),
-    .wvalid          (wvalid),
-    .wready          (wready),
-    .bid             (bid),
-    .bresp           (bresp),
-    .bvalid          (bvalid),
-    .bready          (bready),
-    .arid            (arid),
-    .araddr          (araddr),
-    .arlen           (arlen),
-    .arsize          (arsize),
-    .arburst         (arburst),
-    .arvalid         (arvalid),
-    .arready         (arready),
-    .rid             (rid),
-    .rdata           (rdata),
-    .rresp           (rresp),
-    .rlast           (rlast),
-    .rvalid          (rvalid),
-    .rready          (rready),
-    .traffic_en      (seq.traffic_en),
-    .adm_stop        (seq.adm_stop),
-    .rd_valid        (chunk.rd_valid),
-    .rd_chunk        (chunk.rd_chunk),
-    .rd_ready        (chunk.rd_ready),
-    .wr_valid        (chunk.wr_valid),
-    .wr_chunk        (chunk.wr_chunk),
-    .wr_ready        (chunk.wr_ready),
-    .wbuf_full       (chunk.wbuf_full),
-    .wb_rd_en        (wbuf.rd_en),
-    .wb_rd_slot      (wbuf.rd_slot),
-    .wb_rd_beat      (wbuf.rd_beat),
-    .wb_rd_release   (wbuf.rd_release),
-    .ret_valid       (rret.valid),
-    .ret_port        (rret.port_idx),
-    .ret_slot        (rret.slot),
-    .ret_last        (rret.last),
-    .wb_alloc        (u_wr.alloc),
-    .wb_alloc_slot   (u_wr.free_slot),
-    .wb_free_mask    (u_wr.free_mask),
-    .wb_busy         (u_wr.slot_busy_q),
-    .wb_ram_wr       (|u_wr.ram_wr_en),
-    .wb_ram_wr_index (u_wr.beat_index),
-    .rob_alloc       (rob_alloc),
-    .rob_alloc_slot  (rob_alloc_slot),
-    .rob_pop         (u_rob.pop),
-    .rob_pop_slot    (u_rob.cur_slot_q),
-    .rob_used        (u_rob.used_q),
-    .rob_ready       (u_rob.ready_q),
-    .rob_ram_rd      (u_rob.issue),
-    .rob_ram_rd_index({u_rob.cur_slot_q, u_rob.cur_addr_q[5:4]}),
-    .rob_ram_wr      (u_rob.ret_take),
-    .rob_ram_wr_index({rret.slot, rret.beat}),
-    .busy_o          (busy_o),
-    .req_o           (req_o)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .awid               (awid),
+    .awaddr             (awaddr),
+    .awlen              (awlen),
+    .awsize             (awsize),
+    .awburst            (awburst),
+    .awvalid            (awvalid),
+    .awready            (awready),
+    .wdata              (wdata),
+    .wstrb              (wstrb),
+    .wlast              (wlast),
+    .wvalid             (wvalid),
+    .wready             (wready),
+    .bid                (bid),
+    .bresp              (bresp),
+    .bvalid             (bvalid),
+    .bready             (bready),
+    .arid               (arid),
+    .araddr             (araddr),
+    .arlen              (arlen),
+    .arsize             (arsize),
+    .arburst            (arburst),
+    .arvalid            (arvalid),
+    .arready            (arready),
+    .rid                (rid),
+    .rdata              (rdata),
+    .rresp              (rresp),
+    .rlast              (rlast),
+    .rvalid             (rvalid),
+    .rready             (rready),
+    .traffic_en         (seq.traffic_en),
+    .adm_stop           (seq.adm_stop),
+    .rd_valid           (chunk.rd_valid),
+    .rd_chunk           (chunk.rd_chunk),
+    .rd_ready           (chunk.rd_ready),
+    .wr_valid           (chunk.wr_valid),
+    .wr_chunk           (chunk.wr_chunk),
+    .wr_ready           (chunk.wr_ready),
+    .wbuf_full          (chunk.wbuf_full),
+    .wb_rd_en           (wbuf.rd_en),
+    .wb_rd_slot         (wbuf.rd_slot),
+    .wb_rd_beat         (wbuf.rd_beat),
+    .wb_rd_release      (wbuf.rd_release),
+    .ret_valid          (rret.valid),
+    .ret_port           (rret.port_idx),
+    .ret_slot           (rret.slot),
+    .ret_beat           (rret.beat),
+    .ret_data           (rret.data),
+    .ret_err            (rret.err),
+    .ret_last           (rret.last),
+    .wb_alloc           (u_wr.alloc),
+    .wb_alloc_slot      (u_wr.free_slot),
+    .wb_free_mask       (u_wr.free_mask),
+    .wb_busy            (u_wr.slot_busy_q),
+    .wb_ram_wr          (|u_wr.ram_wr_en),
+    .wb_ram_wr_index    (u_wr.beat_index),
+    .rob_alloc          (rob_alloc),
+    .rob_alloc_slot     (rob_alloc_slot),
+    .rob_alloc_id       (rob_alloc_id),
+    .rob_alloc_start    (rob_alloc_start),
+    .rob_alloc_end      (rob_alloc_end),
+    .rob_alloc_size_mask(rob_alloc_size_mask),
+    .rob_alloc_wrap_mask(rob_alloc_wrap_mask),
+    .rob_alloc_last     (rob_alloc_last),
+    .rob_alloc_decerr   (rob_alloc_decerr),
+    .rob_pop            (u_rob.pop),
+    .rob_pop_slot       (u_rob.cur_slot_q),
+    .rob_used           (u_rob.used_q),
+    .rob_ready          (u_rob.ready_q),
+    .rob_ram_rd         (u_rob.issue),
+    .rob_ram_rd_index   ({u_rob.cur_slot_q, u_rob.cur_addr_q[5:4]}),
+    .rob_ram_wr         (u_rob.ret_take),
+    .rob_ram_wr_index   ({rret.slot, rret.beat}),
+    .busy_o             (busy_o),
+    .req_o              (req_o)
 );
