@@ -2,7 +2,7 @@
 # formal.mk : SymbiYosys proofs
 # =============================================================================
 
-FORMAL_TARGETS := formal-sched formal-fsc
+FORMAL_TARGETS := formal-sched formal-fsc formal-axi_port
 
 .PHONY: formal $(FORMAL_TARGETS)
 
@@ -23,3 +23,13 @@ formal-fsc:
 	  { tail -20 $(abspath $(BUILD))/formal/fsc/logfile.txt; exit 1; }
 	@grep -q "^PASS" $(BUILD)/formal/fsc/status
 	@grep "summary: engine" $(BUILD)/formal/fsc/logfile.txt
+
+# Reorder-buffer order, loss and duplication at four slots and two IDs,
+# bounded to 11 cycles from reset (abc bmc3). abc pdr did not close it in
+# 25 minutes, and each cycle past 11 costs several more minutes.
+formal-axi_port:
+	@mkdir -p $(BUILD)/formal
+	cd formal/axi_port && sby -f -d $(abspath $(BUILD))/formal/axi_port lx_axi_port_rob.sby > /dev/null || \
+	  { tail -20 $(abspath $(BUILD))/formal/axi_port/logfile.txt; exit 1; }
+	@grep -q "^PASS" $(BUILD)/formal/axi_port/status
+	@grep "summary: engine" $(BUILD)/formal/axi_port/logfile.txt

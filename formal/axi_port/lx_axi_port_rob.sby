@@ -1,0 +1,19 @@
+[options]
+mode bmc
+depth 11
+timeout 1500
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --top lx_axi_port_rob_formal lx_pkg.sv lx_rret_if.sv lx_ram_1r1w.sv lx_axi_port_fifo.sv lx_axi_port_rob.sv lx_axi_port_rob_formal.sv
+prep -top lx_axi_port_rob_formal
+
+[files]
+../../rtl/lx_pkg.sv
+../../rtl/lx_rret_if.sv
+../../rtl/lx_ram_1r1w.sv
+../../rtl/lx_axi_port_fifo.sv
+../../rtl/lx_axi_port_rob.sv
+lx_axi_port_rob_formal.sv
