@@ -25,8 +25,8 @@ formal-fsc:
 	@grep "summary: engine" $(BUILD)/formal/fsc/logfile.txt
 
 # Reorder-buffer order, loss and duplication at four slots and two IDs,
-# bounded to 11 cycles from reset (abc bmc3). abc pdr did not close it in
-# 25 minutes, and each cycle past 11 costs several more minutes.
+# bounded to 12 cycles from reset (abc bmc3), about 4 minutes here. abc pdr
+# did not close it in 25 minutes, and each cycle past 12 costs many more.
 formal-axi_port:
 	@mkdir -p $(BUILD)/formal
 	cd formal/axi_port && sby -f -d $(abspath $(BUILD))/formal/axi_port lx_axi_port_rob.sby > /dev/null || \

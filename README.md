@@ -66,14 +66,14 @@ but PASS.
 |---|---|---|---|
 | `formal-sched` | `lx_sched`, 4 entries, 2 banks | abc pdr, unbounded | An entry issues only with no older overlapping entry ahead of it, and a candidate matches its admitted chunk |
 | `formal-fsc` | `lx_fsc` | abc pdr, unbounded | Self-refresh entry is requested only with admission stopped and every drain flag clear |
-| `formal-axi_port` | `lx_axi_port_rob`, 4 slots, 2 IDs, 4-bit data | abc bmc3, bounded to 11 cycles from reset | Per ID, a visit's beats leave once, as one run, in address order, with its words, OKAY and the right RLAST, and no beat of a later visit of that ID leaves first. A slot is reused only after its data has returned |
+| `formal-axi_port` | `lx_axi_port_rob`, 4 slots, 2 IDs, 4-bit data | abc bmc3, bounded to 12 cycles from reset | Per ID, a visit's beats leave once, as one run, in address order, with its words, OKAY and the right RLAST, and no beat of a later visit of that ID leaves first. A slot is reused only after its data has returned |
 
 The port proof tags two visits of one ID when they are allocated. Their
 returned words carry a mark and the word index, so each beat on the R channel
 names its visit. The environment returns every word a visit reads before its
 last beat, and the tagged visits carry no error. The bound covers the first
 few visits only, because abc pdr did not close the proof in 25 minutes and
-each cycle past 11 costs several more minutes. The same properties are checked
+each cycle past 12 costs several more minutes. The same properties are checked
 for every visit, errors and DECERR included, by the assertions `a_rob_*` of
 the port checker, which run in the port unit test and every top-level test.
 
@@ -119,5 +119,5 @@ The items below are open. Each test listed stays in the suite.
 | `dvfs_corner` fails (hang) | In the case with refresh at four times the rate, the leader aborts the change on its peer timeout before the follower has parked. The follower then never resumes admission, and the testbench watchdog ends the test with 36 bursts pending on the follower. The follower's handling of an abort that arrives before it parks is suspected and not yet analysed further |
 | `dvfs_refresh_limit` fails | The test does not bring the refresh debt to the postpone limit under load (it peaks at 8 of 16 units) before it requests the change, so the case of the requirement is not yet reached |
 | Power-state tests at the top level | Idle power-down and self-refresh with bursty traffic, changes requested in idle power states, and firmware MR commands in power states are tested in the refresh and fsc unit testbenches only |
-| Port reorder-buffer proof is shallow | `formal-axi_port` is bounded to 11 cycles from reset, which reaches the first few visits only. An unbounded proof needs invariants of the per-ID slot lists as helper assertions |
+| Port reorder-buffer proof is shallow | `formal-axi_port` is bounded to 12 cycles from reset, which reaches the first few visits only. An unbounded proof needs invariants of the per-ID slot lists as helper assertions |
 | Urgency toggled every cycle | A port whose `urgent_i` changes every cycle can stall a bank whose candidates alternate with it. Found by the scheduler pipeline model, no directed test yet |
