@@ -47,7 +47,7 @@ module tb_phyif;
 
   lx_phyif dut (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_in_n        (rst_n),
       .cfg             (cfg),
       .seq             (seq),
       .cmd             (cmd),

@@ -25,7 +25,7 @@ module tb_refresh;
 
   lx_refresh dut (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_in_n        (rst_n),
       .cfg             (cfg),
       .seq             (seq),
       .refr            (refr),
