@@ -9,15 +9,15 @@ set_clock_uncertainty 100 [get_clocks clk]
 
 # Port budgets
 # Inputs and outputs get 30 % of the period outside the block, and a
-# minimum delay of 0 so that hold is checked at every port.
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay  -clock clk -max [expr 0.3 * $clock_period] $data_inputs
-set_input_delay  -clock clk -min 0 $data_inputs
+# minimum delay of 0 so that hold is checked at every port. rst_n is timed
+# like any other input, since it only enters one flop at the top.
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay  -clock clk -max [expr 0.3 * $clock_period] $inputs
+set_input_delay  -clock clk -min 0 $inputs
 set_output_delay -clock clk -max [expr 0.3 * $clock_period] [all_outputs]
 set_output_delay -clock clk -min 0 [all_outputs]
 
-# Reset is unbuffered until placement, so it is timed from the flops only
-set_false_path -from [get_ports rst_n]
-
-# Asynchronous handshake inputs enter two-flop synchronizers
+# Timing exceptions
+# The DVFS, PMIC and clock-controller answers are asynchronous and enter
+# two-flop synchronizers, so the path into the first stage is not timed.
 set_false_path -from [get_ports {dvfs_req_i dvfs_point_i* pmic_ack_i pmic_nack_i clkc_ack_i clkc_nack_i}]
