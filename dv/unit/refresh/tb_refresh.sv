@@ -713,8 +713,10 @@ module tb_refresh;
     cfg.gcfg           = '0;
     rst_n              = 1'b0;
 
+    // The unit registers its reset, so the configuration changes only once
+    // the unit itself is in reset
     for (int index = 0; index < NUM_CONFIGS; index++) begin
-      @(negedge clk);
+      repeat (2) @(negedge clk);
       pick_config(index);
       pb_before = count_pb;
       ab_before = count_ab;
