@@ -380,7 +380,8 @@ Eight delay codes of eight bits sit in the PHY, indexed lane x 4 + kind (kind
 0 CA, 1 write DQ, 2 read DQ, 3 read gate). ``phy_dly_req`` is held with
 ``phy_dly_we``, ``phy_dly_idx`` and ``phy_dly_wdata`` stable until the PHY
 raises ``phy_dly_ack`` for one cycle, with ``phy_dly_rdata`` valid in that cycle
-for a read. The codes of the active point are written at initialization and at
+for a read. The next request can follow in the cycle after the acknowledge,
+with ``phy_dly_req`` still high. The codes of the active point are written at initialization and at
 the load step of every change. A PHY whose codes are not those of the point
 whose clock runs returns corrupted read data.
 
@@ -604,7 +605,7 @@ bits replaced as listed below.
    Initialization                                 0             0
    Pre-stage and switch-list writes of a change   New set       Old set
    Final descriptor write of a change             New set       New set
-   Descriptor write after an abort                Active set    Active set
+   Write-back after an aborted pre-stage          Active set    Active set
    Firmware MRW                                   Active set    Active set
    =============================================  ============  ================
 
@@ -664,7 +665,9 @@ finishes.
 A follower starts a change only on a new tag with the command at none. It
 aborts, with cause 9, on abort, on a tag change or when ``peer_req`` falls. Its
 own drain timeout aborts it with cause 5 and reports the cause to the leader by
-never parking.
+never parking. An abort that reaches a follower before it parks is taken once
+the sequence command in progress has been issued. A pending SRE is withdrawn
+instead, because it may wait on the drain flags.
 
 9.3 Aborts
 ----------
@@ -674,11 +677,16 @@ peer timeout while waiting for the follower to park aborts the change. The
 completed handshakes are undone in reverse order. A handshake whose acknowledge
 arrives after its timeout, within a second timeout after the request was
 withdrawn, counts as completed and is undone too. The DRAM leaves self-refresh
-at the old point, the descriptor register is written with both selects on the
-active set, no switch list is written, and the request is acknowledged with
-result aborted and the cause. A nack or a timeout while undoing is fatal: both
-instances stay in self-refresh with admission stopped and FATAL set until
-reset. A fatal change is acknowledged with result aborted and cause 10, sets
+at the old point, no switch list is written, and the request is acknowledged
+with result aborted and the cause. The descriptor register is rewritten only
+after pre-staging has begun. A change aborted after its pre-stage descriptor
+write writes the descriptor register again with both selects on the active set.
+A change aborted earlier (in the drain, the precharge or the refresh catch-up)
+writes no mode register and resumes admission at once, with its queue still
+holding any work it had not drained.
+
+A nack or a timeout while undoing is fatal: both instances stay in
+self-refresh with admission stopped and FATAL set until reset. A fatal change is acknowledged with result aborted and cause 10, sets
 CHG_ABORT and FATAL, clears CHANGE_BUSY and holds firmware MR commands until
 reset. The leader keeps ``peer_req`` high with the command at fatal.
 

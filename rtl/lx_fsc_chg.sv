@@ -124,15 +124,18 @@ module lx_fsc_chg
     S_ABT_PDX,
     S_ABT_SRX,
     S_ABT_DESC,
+    S_ABT_EXIT,
     S_ABT_PEER,
     S_FOLLOW_DONE,
     S_FATAL
   } chg_state_e;
 
-  function automatic chg_state_e exit_route(logic pd, logic sr);
+  // The descriptor is written back only if pre-staging rewrote it
+  function automatic chg_state_e exit_route(logic pd, logic sr, logic staged);
     if (pd) return S_ABT_PDX;
     if (sr) return S_ABT_SRX;
-    return S_ABT_DESC;
+    if (staged) return S_ABT_DESC;
+    return S_ABT_EXIT;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -197,6 +200,7 @@ module lx_fsc_chg
   logic                            leader_done;
   logic                            undoing;
   logic                            undo_step;
+  logic                            staged;
 
   assign is_leader = role_i == ROLE_LEADER;
   assign is_follower = role_i == ROLE_FOLLOWER;
@@ -217,6 +221,9 @@ module lx_fsc_chg
       (!peer_req_i || (peer_tag_i != tag) || (peer_cmd_i == PEER_ABORT));
   assign leader_park = peer_park_i && (peer_tag_i == tag);
   assign leader_done = peer_done_i && (peer_tag_i == tag);
+
+  // Pre-staging moves the write select to the inactive set
+  assign staged = fsp_wr != fsp_op;
 
   // A speed-up raises the voltage first, a slow-down changes the clock first.
   // Completed handshakes are undone last first.
@@ -312,8 +319,15 @@ module lx_fsc_chg
         end
       end
 
+      // A follower leaves on an abort only between commands, so none is cut
+      // short, and only a pending SRE may be withdrawn
       S_PREA: begin
         if (acked_i) state_d = S_CATCHUP;
+        if (acked_i && follow_abort) begin
+          state_d     = S_ABT_UNDO;
+          abort       = 1'b1;
+          abort_cause = CAUSE_PEER_ABORT;
+        end
       end
 
       S_CATCHUP: begin
@@ -332,12 +346,23 @@ module lx_fsc_chg
           index_d      = '0;
           state_d      = (pre_count_i != '0) ? S_PRE : S_SRE;
         end
+        if (acked_i && follow_abort) begin
+          state_d     = S_ABT_UNDO;
+          abort       = 1'b1;
+          abort_cause = CAUSE_PEER_ABORT;
+        end
       end
 
       S_PRE: begin
         if (acked_i) begin
           index_d = pre_more ? index_next : '0;
           state_d = pre_more ? S_PRE : S_SRE;
+        end
+        if (acked_i && follow_abort) begin
+          index_d     = '0;
+          state_d     = S_ABT_UNDO;
+          abort       = 1'b1;
+          abort_cause = CAUSE_PEER_ABORT;
         end
       end
 
@@ -346,6 +371,11 @@ module lx_fsc_chg
           state_d    = S_PDE;
           sr_entered = 1'b1;
         end
+        if (follow_abort) begin
+          state_d     = S_ABT_UNDO;
+          abort       = 1'b1;
+          abort_cause = CAUSE_PEER_ABORT;
+        end
       end
 
       S_PDE: begin
@@ -353,6 +383,11 @@ module lx_fsc_chg
           state_d    = (is_leader || is_follower) ? S_PARK : S_HS;
           pd_entered = 1'b1;
           peer_load  = 1'b1;
+        end
+        if (acked_i && follow_abort) begin
+          state_d     = S_ABT_UNDO;
+          abort       = 1'b1;
+          abort_cause = CAUSE_PEER_ABORT;
         end
       end
 
@@ -472,7 +507,7 @@ module lx_fsc_chg
 
       S_ABT_UNDO: begin
         if (hs_done == '0) begin
-          state_d    = exit_route(in_pd, in_sr);
+          state_d    = exit_route(in_pd, in_sr, staged);
           send_abort = is_leader;
         end else if (hs_ack_i) begin
           hs_unmark = 1'b1;
@@ -484,14 +519,14 @@ module lx_fsc_chg
 
       S_ABT_PDX: begin
         if (acked_i) begin
-          state_d = exit_route(1'b0, in_sr);
+          state_d = exit_route(1'b0, in_sr, staged);
           pd_left = 1'b1;
         end
       end
 
       S_ABT_SRX: begin
         if (acked_i) begin
-          state_d = S_ABT_DESC;
+          state_d = exit_route(1'b0, 1'b0, staged);
           sr_left = 1'b1;
         end
       end
@@ -508,6 +543,18 @@ module lx_fsc_chg
             state_d = is_follower ? S_FOLLOW_DONE : S_IDLE;
             finish  = 1'b1;
           end
+        end
+      end
+
+      S_ABT_EXIT: begin
+        resume        = 1'b1;
+        finish_result = DVFS_ABORTED;
+        peer_load     = 1'b1;
+        if (is_leader) begin
+          state_d = S_ABT_PEER;
+        end else begin
+          state_d = is_follower ? S_FOLLOW_DONE : S_IDLE;
+          finish  = 1'b1;
         end
       end
 

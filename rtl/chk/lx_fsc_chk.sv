@@ -57,6 +57,7 @@ module lx_fsc_chk
 
     // Set-point descriptor
     input logic [MR_W-1:0] sp_addr,
+    input logic [     2:0] sp_wr_bit,
     input logic [     2:0] sp_op_bit,
     input logic            fsp_op,
 
@@ -194,6 +195,23 @@ module lx_fsc_chk
       ((cmd == CMD_MRW) && (cmd_mr_addr == sp_addr) && (cmd_mr_data[sp_op_bit] != fsp_op)))
   else $error("switch flag does not match a change of the operating select");
 
+  // A change writes the descriptor with the write select on the active set
+  // only to undo its own pre-stage write
+  logic desc_write;
+  logic staged;
+
+  assign desc_write = cmd_req && (cmd == CMD_MRW) && (cmd_mr_addr == sp_addr);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !chg_busy) staged <= 1'b0;
+    else if (desc_write && cmd_ack && (cmd_mr_data[sp_wr_bit] != fsp_op)) staged <= 1'b1;
+  end
+
+  a_desc_after_prestage :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chg_busy && !init_busy && desc_write && (cmd_mr_data[sp_wr_bit] == fsp_op) |-> staged)
+  else $error("descriptor rewritten in a change before pre-staging began");
+
   a_load_after_handshakes :
   assert property (@(posedge clk) disable iff (!rst_n)
       load_req && !init_busy |-> adm_stop &&
@@ -304,6 +322,7 @@ bind lx_fsc lx_fsc_chk u_lx_fsc_chk (
     .dram_reset_n_o(dram_reset_n_o),
     .evt_chg_done  (evt_o.chg_done),
     .sp_addr       (cfg.gcfg.sp_addr),
+    .sp_wr_bit     (cfg.gcfg.sp_wr_bit),
     .sp_op_bit     (cfg.gcfg.sp_op_bit),
     .fsp_op        (fsp_op),
     .hs_done       (u_chg.hs_done),

@@ -23,6 +23,8 @@ module fsc_env
   bit          drain_stuck = 0;
   int unsigned catchup_cycles = 2;
   bit          catchup_stuck = 0;
+  bit          queue_full = 0;
+  int          hold_at = -1;
   int unsigned load_cycles = 10;
   int unsigned wake_cycles = 3;
   int unsigned mrr_cycles = 4;
@@ -91,10 +93,10 @@ module fsc_env
   logic adm_stop_q;
   logic busy;
 
-  assign busy            = drain_stuck || (busy_left > 0);
+  assign busy            = drain_stuck || queue_full || (busy_left > 0);
   assign seq.sched_empty = !busy;
   assign seq.port_busy   = {NUM_PORTS{busy}};
-  assign seq.port_req    = '0;
+  assign seq.port_req    = {NUM_PORTS{queue_full}};
   assign seq.phy_busy    = busy;
 
   always @(posedge clk) begin
@@ -132,7 +134,8 @@ module fsc_env
   logic              mrr_valid;
   bit                drained_now;
 
-  assign seq.cmd_ack   = seq.cmd_req && (ack_wait == 0);
+  // The command numbered hold_at since the log was cleared is not answered
+  assign seq.cmd_ack   = seq.cmd_req && (ack_wait == 0) && (log.size() != hold_at);
   assign seq.pwr_state = pwr;
   assign seq.mrr_valid = mrr_valid;
   assign seq.mrr_data  = mrr_addr ^ 8'h5a;

@@ -31,6 +31,7 @@ module tb_fsc;
     END_PARKED_ABORT,
     END_DRAIN_ABORT,
     END_CATCHUP_ABORT,
+    END_STAGED_ABORT,
     END_FATAL
   } end_e;
 
@@ -42,8 +43,8 @@ module tb_fsc;
 
   logic clk;
   logic rst_n;
-  int   errors;
-  int   checks;
+  int   passed;
+  int   failed;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -239,23 +240,34 @@ module tb_fsc;
   // ---------------------------------------------------------------------------
   // Checking
   // ---------------------------------------------------------------------------
+  task automatic report();
+    $display("fsc: %0d passed, %0d failed", passed, failed);
+    if (failed == 0 && passed > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  endtask
+
   task automatic fail(input string message);
-    errors++;
+    failed++;
     $display("ERROR %0t: %s", $time, message);
-    if (errors > 30) $fatal(1, "too many errors");
+    if (failed > 30) begin
+      $display("too many errors");
+      report();
+    end
   endtask
 
   task automatic check(input bit condition, input string message);
-    checks++;
-    if (!condition) fail(message);
+    if (condition) passed++;
+    else fail(message);
   endtask
 
   task automatic compare(input string what, input string seen[$], input string expected[$]);
     bit same;
-    checks++;
     same = seen.size() == expected.size();
     for (int i = 0; same && i < seen.size(); i++) same = seen[i] == expected[i];
-    if (!same) begin
+    if (same) begin
+      passed++;
+    end else begin
       fail($sformatf("%s sequence differs", what));
       $display("  expected: %p", expected);
       $display("  seen:     %p", seen);
@@ -323,17 +335,15 @@ module tb_fsc;
 
   function automatic void expect_change(ref string q[$], ref model_t m, input lx_point_t t,
                                         input int target, input end_e how);
-    if (how == END_DRAIN_ABORT) begin
-      push_desc(q, m, m.op, m.op);
-      return;
-    end
+    if (how == END_DRAIN_ABORT) return;
     q.push_back("CMD_PREA");
-    if (how == END_CATCHUP_ABORT) begin
-      push_desc(q, m, m.op, m.op);
-      return;
-    end
+    if (how == END_CATCHUP_ABORT) return;
     push_desc(q, m, !m.op, m.op);
     push_list(q, m, t, 1'b0, !m.op, m.op);
+    if (how == END_STAGED_ABORT) begin
+      push_desc(q, m, m.op, m.op);
+      return;
+    end
     q.push_back("CMD_SRE");
     q.push_back("CMD_PDE");
     case (how)
@@ -620,6 +630,7 @@ module tb_fsc;
     bit              leader;
     int              from;
     lx_cause_e       expected_follower;
+    $display("%0t: %s", $time, what);
     leader            = role_lead == ROLE_LEADER;
     expected_follower = follower_cause;
     if (expected_follower == CAUSE_NONE && end_f != END_DONE) begin
@@ -722,6 +733,137 @@ module tb_fsc;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Leader abort reaching the follower before it parks
+  // ---------------------------------------------------------------------------
+  localparam int AT_WAKE = 0;
+  localparam int AT_DRAIN = 1;
+  localparam int AT_QUEUE = 2;
+  localparam int AT_PREA = 3;
+  localparam int AT_CATCHUP = 4;
+  localparam int AT_DESC = 5;
+  localparam int AT_LIST = 6;
+  localparam int AT_SRE = 7;
+  localparam int AT_PDE = 8;
+
+  // The follower is held at one step until the leader has timed out on the
+  // park and sent abort. Only a follower that pre-staged writes the descriptor
+  // back, and admission must resume in every case.
+  task automatic follower_abort(input string what, input int where);
+    string           expected_l [$];
+    string           expected_f [$];
+    logic      [5:0] status;
+    lx_point_t       table_f;
+    int              target;
+    int              list_count;
+    int              waited;
+    bit              resumed_held;
+    $display("%0t: %s", $time, what);
+    clear_stamps();
+    target = (model_l.point == 0) ? 1 : 0;
+    if (u_env_f.tables[target].pre_count < 2) u_env_f.tables[target].pre_count = 2;
+    table_f    = u_env_f.tables[target];
+    list_count = (int'(table_f.pre_count) > PRE_MR_MAX) ? PRE_MR_MAX : int'(table_f.pre_count);
+    expect_change(expected_l, model_l, u_env_l.tables[target], target, END_PARKED_ABORT);
+
+    // Commands the follower issues before it leaves
+    case (where)
+      AT_WAKE, AT_DRAIN, AT_QUEUE: expect_change(expected_f, model_f, table_f, target,
+                                                 END_DRAIN_ABORT);
+      AT_PREA, AT_CATCHUP:
+      expect_change(expected_f, model_f, table_f, target, END_CATCHUP_ABORT);
+      AT_DESC: begin
+        expected_f.push_back("CMD_PREA");
+        push_desc(expected_f, model_f, !model_f.op, model_f.op);
+        push_desc(expected_f, model_f, model_f.op, model_f.op);
+      end
+      AT_LIST: begin
+        expected_f.push_back("CMD_PREA");
+        push_desc(expected_f, model_f, !model_f.op, model_f.op);
+        for (int i = 0; i < 2; i++)
+        push_mrw(expected_f, model_f, table_f.pre_mr[i].addr, table_f.pre_mr[i].data, !model_f.op,
+                 model_f.op);
+        push_desc(expected_f, model_f, model_f.op, model_f.op);
+      end
+      AT_SRE: expect_change(expected_f, model_f, table_f, target, END_STAGED_ABORT);
+      default: expect_change(expected_f, model_f, table_f, target, END_PARKED_ABORT);
+    endcase
+
+    // Hold the follower at its step
+    @(negedge clk);
+    u_env_f.gcfg.to_drain = 20'(8 * TO_PEER);
+    case (where)
+      AT_WAKE: begin
+        u_env_f.wake_cycles = 8 * TO_PEER;
+        u_env_f.idle_enter(PWR_PD);
+      end
+      AT_DRAIN:    u_env_f.drain_stuck = 1'b1;
+      AT_QUEUE:    u_env_f.queue_full = 1'b1;
+      AT_CATCHUP:  u_env_f.catchup_stuck = 1'b1;
+      AT_PREA:     u_env_f.hold_at = 0;
+      AT_DESC:     u_env_f.hold_at = 1;
+      AT_LIST:     u_env_f.hold_at = 3;
+      AT_SRE:      u_env_f.hold_at = 2 + list_count;
+      default:     u_env_f.hold_at = 3 + list_count;
+    endcase
+
+    resumed_held = 1'b0;
+    fork
+      request(target, status);
+      begin
+        waited = 0;
+        while (l_cmd != PEER_ABORT && waited < WAIT_LIMIT) begin
+          @(posedge clk);
+          waited++;
+        end
+        check(f_park == 1'b0 && seq_f.chg_busy, {what, ": follower parked or idle at the abort"});
+        cycles(2);
+
+        // Knobs change away from the clock edge, so that no command sees a
+        // different acknowledge than the checker samples
+        @(negedge clk);
+        u_env_f.hold_at       = -1;
+        u_env_f.catchup_stuck = 1'b0;
+        waited                = 0;
+        while (seq_f.adm_stop && waited < WAIT_LIMIT) begin
+          @(posedge clk);
+          waited++;
+        end
+        resumed_held = !seq_f.adm_stop && (u_env_f.drain_stuck || u_env_f.queue_full ||
+                                          seq_f.pwr_state != PWR_ACTIVE);
+        @(negedge clk);
+        u_env_f.drain_stuck = 1'b0;
+        u_env_f.queue_full  = 1'b0;
+      end
+    join
+    wait_follower_idle();
+    cycles(6);
+
+    compare({what, " leader"}, u_env_l.log, expected_l);
+    compare({what, " follower"}, u_env_f.log, expected_f);
+    check(status == {CAUSE_PEER_TIMEOUT, DVFS_ABORTED}, {what, ": leader status"});
+    check(!seq_f.adm_stop && !seq_f.chg_busy && !seq_l.adm_stop, {what, ": admission not resumed"});
+    if (where <= AT_QUEUE) check(resumed_held, {what, ": admission waited for the channel"});
+    check(seq_f.last_result == DVFS_ABORTED && seq_f.last_cause == CAUSE_PEER_ABORT, {
+          what, ": follower result"});
+    check(seq_f.fsp_wr == seq_f.fsp_op && seq_f.fsp_op == model_f.op &&
+            seq_f.cur_point == 2'(model_f.point), {what, ": follower set point"});
+    check(u_env_l.errors == 0 && u_env_f.errors == 0, {what, ": model error"});
+    u_env_l.errors = 0;
+    u_env_f.errors = 0;
+
+    // The pair changes normally afterwards
+    u_env_f.gcfg.to_drain = 20'(TO_DRAIN);
+    u_env_f.wake_cycles   = 3;
+    waited                = 0;
+    while (seq_f.pwr_state != PWR_ACTIVE && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    run_change({"change after ", what}, target, '{ANSWER_ACK, ANSWER_ACK, ANSWER_ACK, ANSWER_ACK},
+               END_DONE, END_DONE, DVFS_DONE, CAUSE_NONE);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Overhead of the sequencer's own steps, standalone and idle
   // ---------------------------------------------------------------------------
   task automatic measure_overhead(input int target);
@@ -774,8 +916,8 @@ module tb_fsc;
 
     void'($urandom(SEED));
     ok = '{ANSWER_ACK, ANSWER_ACK, ANSWER_ACK, ANSWER_ACK};
-    errors = 0;
-    checks = 0;
+    passed = 0;
+    failed = 0;
     cycle = 0;
     rst_n = 1'b0;
     role_lead = ROLE_LEADER;
@@ -868,9 +1010,20 @@ module tb_fsc;
                CAUSE_PEER_TIMEOUT, MR_NONE, CAUSE_DRAIN_TIMEOUT);
     u_env_f.drain_stuck = 1'b0;
 
+    // Leader abort in every follower step before the park
+    follower_abort("abort in stop admission", AT_WAKE);
+    follower_abort("abort in drain", AT_DRAIN);
+    follower_abort("abort with the queue full", AT_QUEUE);
+    follower_abort("abort in precharge", AT_PREA);
+    follower_abort("abort in refresh catch-up", AT_CATCHUP);
+    follower_abort("abort in pre-stage descriptor", AT_DESC);
+    follower_abort("abort in pre-stage list", AT_LIST);
+    follower_abort("abort with SRE pending", AT_SRE);
+    follower_abort("abort in PDE", AT_PDE);
+
     // A leader abort followed at once by a new change. The follower is held at
-    // SRE by its drain flags rising again, parks on the old tag only after the
-    // new change began, and must then abort and follow the new one.
+    // SRE by its drain flags rising again, withdraws the SRE on the abort and
+    // must then follow the new change once it can drain.
     begin
       string   expected_l[$];
       string   expected_f[$];
@@ -882,7 +1035,7 @@ module tb_fsc;
       clear_stamps();
       target = (model_l.point == 3) ? 2 : 3;
       expect_change(expected_l, model_l, u_env_l.tables[target], target, END_PARKED_ABORT);
-      expect_change(expected_f, model_f, u_env_f.tables[target], target, END_PARKED_ABORT);
+      expect_change(expected_f, model_f, u_env_f.tables[target], target, END_STAGED_ABORT);
       fork
         request(target, status);
         begin
@@ -1029,15 +1182,13 @@ module tb_fsc;
                END_PARKED_ABORT, END_PARKED_ABORT, DVFS_ABORTED, CAUSE_PMIC_NACK);
 
     cycles(10);
-    $display("%0d checks, %0d errors", checks, errors);
-    if (errors != 0) $fatal(1, "TEST FAILED");
-    $display("TEST PASSED");
-    $finish;
+    report();
   end
 
   initial begin
     #50000000;
-    $fatal(1, "testbench timeout");
+    fail("testbench timeout");
+    report();
   end
 
 endmodule
