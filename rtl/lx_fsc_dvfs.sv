@@ -80,7 +80,7 @@ module lx_fsc_dvfs
             ack    <= 1'b1;
             status <= {reject_cause, DVFS_REJECTED};
           end else begin
-            state <= DV_WAIT;
+            state <= take_i ? DV_BUSY : DV_WAIT;
           end
         end
 
@@ -113,7 +113,7 @@ module lx_fsc_dvfs
 
   assign ack_o          = ack;
   assign status_o       = status;
-  assign pending_o      = state == DV_WAIT;
+  assign pending_o      = ((state == DV_SAMPLE) && !reject) || (state == DV_WAIT);
   assign point_o        = (state == DV_SAMPLE) ? point_i : point;
   assign reject_o       = (state == DV_SAMPLE) && reject;
   assign reject_cause_o = reject_cause;

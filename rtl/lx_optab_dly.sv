@@ -52,12 +52,31 @@ module lx_optab_dly
   logic                       load_start;
   logic                       fw_start;
   logic                       last_ack;
+  logic                       next_req;
+  logic       [DLY_IDX_W-1:0] next_idx;
+  logic       [   CODE_W-1:0] next_wdata;
 
   // The load wins over a waiting firmware access, never over one in flight
   assign load_start   = (state == DLY_IDLE) && (load_i || load_pending);
   assign fw_start     = (state == DLY_IDLE) && !load_start && fw_pending;
   assign last_ack     = (state == DLY_LOAD) && dly_ack_i && (idx == LAST_IDX);
   assign code_point_o = load_i ? load_point_i : code_point;
+
+  // In the ack cycle the port already shows the next request, so the PHY
+  // interface register can present it without a gap
+  always_comb begin
+    next_req   = req;
+    next_idx   = idx;
+    next_wdata = wdata;
+    if (dly_ack_i && state == DLY_LOAD) begin
+      next_req   = !last_ack;
+      next_idx   = idx + 1'b1;
+      next_wdata = codes_i[idx+1'b1];
+    end
+    if (dly_ack_i && state == DLY_FW) begin
+      next_req = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -100,12 +119,11 @@ module lx_optab_dly
 
       // Acknowledge
       if (state == DLY_LOAD && dly_ack_i) begin
+        req   <= next_req;
+        idx   <= next_idx;
+        wdata <= next_wdata;
         if (last_ack) begin
           state <= DLY_IDLE;
-          req   <= 1'b0;
-        end else begin
-          idx   <= idx + 1'b1;
-          wdata <= codes_i[idx+1'b1];
         end
       end
       if (state == DLY_FW && dly_ack_i) begin
@@ -121,9 +139,9 @@ module lx_optab_dly
   assign load_done_o = last_ack;
   assign fw_busy_o   = fw_pending || (state == DLY_FW);
   assign fw_rdata_o  = rdata;
-  assign dly_req_o   = req;
+  assign dly_req_o   = next_req;
   assign dly_we_o    = we;
-  assign dly_idx_o   = idx;
-  assign dly_wdata_o = wdata;
+  assign dly_idx_o   = next_idx;
+  assign dly_wdata_o = next_wdata;
 
 endmodule

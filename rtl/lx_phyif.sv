@@ -141,21 +141,19 @@ module lx_phyif
   // Delay-code port
   // ---------------------------------------------------------------------------
   // The request is registered toward the PHY and the ack returns unregistered.
-  // The request drops in the cycle after the ack, so a requester that moves on
-  // in that cycle is never seen twice.
+  // In the ack cycle the requester already shows its next request, which is
+  // taken at once, so back-to-back codes need no idle cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phy_dly_req   <= 1'b0;
       phy_dly_we    <= 1'b0;
       phy_dly_idx   <= '0;
       phy_dly_wdata <= '0;
-    end else begin
-      phy_dly_req <= dly.req && !(phy_dly_req && phy_dly_ack);
-      if (!phy_dly_req || phy_dly_ack) begin
-        phy_dly_we    <= dly.we;
-        phy_dly_idx   <= dly.idx;
-        phy_dly_wdata <= dly.wdata;
-      end
+    end else if (!phy_dly_req || phy_dly_ack) begin
+      phy_dly_req   <= dly.req;
+      phy_dly_we    <= dly.we;
+      phy_dly_idx   <= dly.idx;
+      phy_dly_wdata <= dly.wdata;
     end
   end
 

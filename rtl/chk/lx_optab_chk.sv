@@ -111,13 +111,14 @@ module lx_optab_chk
   else $error("load done with no load requested");
 
   a_dly_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) dly_req && !dly_ack |=> dly_req && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dly_req && !dly_ack |=> dly_ack || (dly_req && $stable(
       dly_we
   ) && $stable(
       dly_idx
   ) && $stable(
       dly_wdata
-  ))
+  )))
   else $error("delay-code request changed before its acknowledge");
 
   // ---------------------------------------------------------------------------

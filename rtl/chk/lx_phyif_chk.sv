@@ -322,13 +322,14 @@ module lx_phyif_chk
   // Delay-code port
   // ---------------------------------------------------------------------------
   a_dly_held :
-  assert property (@(posedge clk) disable iff (!rst_n) dly_req && !dly_ack |=> dly_req && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dly_req && !dly_ack |=> dly_ack || (dly_req && $stable(
       dly_we
   ) && $stable(
       dly_idx
   ) && $stable(
       dly_wdata
-  ))
+  )))
   else $error("delay-code request changed before ack");
 
   a_phy_dly_held :
@@ -344,9 +345,22 @@ module lx_phyif_chk
 
   a_phy_dly_match :
   assert property (@(posedge clk) disable iff (!rst_n)
-      phy_dly_req |-> dly_req && (phy_dly_we == dly_we) && (phy_dly_idx == dly_idx)
+      phy_dly_req && !phy_dly_ack |-> dly_req && (phy_dly_we == dly_we) && (phy_dly_idx == dly_idx)
       && (phy_dly_wdata == dly_wdata))
   else $error("PHY delay-code request differs from the requester");
+
+  a_phy_dly_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phy_dly_req && phy_dly_ack |=> (phy_dly_req == $past(
+      dly_req
+  )) && (!phy_dly_req || ((phy_dly_we == $past(
+      dly_we
+  )) && (phy_dly_idx == $past(
+      dly_idx
+  )) && (phy_dly_wdata == $past(
+      dly_wdata
+  )))))
+  else $error("PHY delay-code register did not take the next request after an ack");
 
   a_phy_dly_ack :
   assert property (@(posedge clk) disable iff (!rst_n) phy_dly_ack |-> phy_dly_req)

@@ -515,32 +515,58 @@ module tb_phyif;
   int unsigned                           dly_done;
   int unsigned                           dly_seen;
   int unsigned                           dly_wait;
+  logic                                  held_req;
+  logic                                  held_we;
+  logic        [     DLY_IDX_W-1:0]      held_idx;
+  logic        [        CODE_W-1:0]      held_wdata;
+  logic                                  draw_req;
+  logic                                  draw_we;
+  logic        [     DLY_IDX_W-1:0]      draw_idx;
+  logic        [        CODE_W-1:0]      draw_wdata;
+
+  // Requester: in the ack cycle the port already shows the next request
+  always_comb begin
+    if (!held_req || dly.ack) begin
+      dly.req   = draw_req;
+      dly.we    = draw_we;
+      dly.idx   = draw_idx;
+      dly.wdata = draw_wdata;
+    end else begin
+      dly.req   = held_req;
+      dly.we    = held_we;
+      dly.idx   = held_idx;
+      dly.wdata = held_wdata;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dly.req       <= 1'b0;
-      dly.we        <= 1'b0;
-      dly.idx       <= '0;
-      dly.wdata     <= '0;
+      held_req      <= 1'b0;
+      held_we       <= 1'b0;
+      held_idx      <= '0;
+      held_wdata    <= '0;
+      draw_req      <= 1'b0;
+      draw_we       <= 1'b0;
+      draw_idx      <= '0;
+      draw_wdata    <= '0;
       phy_dly_ack   <= 1'b0;
       phy_dly_rdata <= '0;
       dly_wait      <= 0;
     end else begin
-      // Requester: the next request may follow the ack at once
       if (dly.ack) begin
         dly_done++;
-        if (dly.we) codes_model[dly.idx] = dly.wdata;
-        else if (dly.rdata != codes_model[dly.idx]) fail("delay code read back wrong");
+        if (held_we) codes_model[held_idx] = held_wdata;
+        else if (dly.rdata != codes_model[held_idx]) fail("delay code read back wrong");
       end
-      if ((!dly.req || dly.ack) && $urandom_range(3) == 0) begin
-        dly.req   <= 1'b1;
-        dly.we    <= $urandom_range(1) == 0;
-        dly.idx   <= DLY_IDX_W'($urandom);
-        dly.wdata <= CODE_W'($urandom);
-        dly_sent++;
-      end else if (dly.ack) begin
-        dly.req <= 1'b0;
-      end
+      if ((!held_req || dly.ack) && dly.req) dly_sent++;
+      held_req   <= dly.req;
+      held_we    <= dly.we;
+      held_idx   <= dly.idx;
+      held_wdata <= dly.wdata;
+      draw_req   <= $urandom_range(3) == 0;
+      draw_we    <= $urandom_range(1) == 0;
+      draw_idx   <= DLY_IDX_W'($urandom);
+      draw_wdata <= CODE_W'($urandom);
 
       if (dly_seen < dly_done || dly_seen > dly_done + 1 || dly_sent > dly_done + 1)
         fail($sformatf("delay codes: %0d sent, %0d seen, %0d acked", dly_sent, dly_seen, dly_done));
