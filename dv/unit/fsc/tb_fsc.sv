@@ -749,8 +749,8 @@ module tb_fsc;
   // park and sent abort. Only a follower that pre-staged writes the descriptor
   // back, and admission must resume in every case.
   task automatic follower_abort(input string what, input int where);
-    string           expected_l [$];
-    string           expected_f [$];
+    string           expected_l   [$];
+    string           expected_f   [$];
     logic      [5:0] status;
     lx_point_t       table_f;
     int              target;
@@ -767,10 +767,9 @@ module tb_fsc;
 
     // Commands the follower issues before it leaves
     case (where)
-      AT_WAKE, AT_DRAIN, AT_QUEUE: expect_change(expected_f, model_f, table_f, target,
-                                                 END_DRAIN_ABORT);
-      AT_PREA, AT_CATCHUP:
-      expect_change(expected_f, model_f, table_f, target, END_CATCHUP_ABORT);
+      AT_WAKE, AT_DRAIN, AT_QUEUE:
+      expect_change(expected_f, model_f, table_f, target, END_DRAIN_ABORT);
+      AT_PREA, AT_CATCHUP: expect_change(expected_f, model_f, table_f, target, END_CATCHUP_ABORT);
       AT_DESC: begin
         expected_f.push_back("CMD_PREA");
         push_desc(expected_f, model_f, !model_f.op, model_f.op);
@@ -796,14 +795,14 @@ module tb_fsc;
         u_env_f.wake_cycles = 8 * TO_PEER;
         u_env_f.idle_enter(PWR_PD);
       end
-      AT_DRAIN:    u_env_f.drain_stuck = 1'b1;
-      AT_QUEUE:    u_env_f.queue_full = 1'b1;
-      AT_CATCHUP:  u_env_f.catchup_stuck = 1'b1;
-      AT_PREA:     u_env_f.hold_at = 0;
-      AT_DESC:     u_env_f.hold_at = 1;
-      AT_LIST:     u_env_f.hold_at = 3;
-      AT_SRE:      u_env_f.hold_at = 2 + list_count;
-      default:     u_env_f.hold_at = 3 + list_count;
+      AT_DRAIN:   u_env_f.drain_stuck = 1'b1;
+      AT_QUEUE:   u_env_f.queue_full = 1'b1;
+      AT_CATCHUP: u_env_f.catchup_stuck = 1'b1;
+      AT_PREA:    u_env_f.hold_at = 0;
+      AT_DESC:    u_env_f.hold_at = 1;
+      AT_LIST:    u_env_f.hold_at = 3;
+      AT_SRE:     u_env_f.hold_at = 2 + list_count;
+      default:    u_env_f.hold_at = 3 + list_count;
     endcase
 
     resumed_held = 1'b0;
@@ -845,11 +844,13 @@ module tb_fsc;
     if (where <= AT_QUEUE) check(resumed_held, {what, ": admission waited for the channel"});
     check(seq_f.last_result == DVFS_ABORTED && seq_f.last_cause == CAUSE_PEER_ABORT, {
           what, ": follower result"});
-    check(seq_f.fsp_wr == seq_f.fsp_op && seq_f.fsp_op == model_f.op &&
-            seq_f.cur_point == 2'(model_f.point), {what, ": follower set point"});
+    check(
+        seq_f.fsp_wr == seq_f.fsp_op && seq_f.fsp_op == model_f.op &&
+            seq_f.cur_point == 2'(model_f.point),
+        {what, ": follower set point"});
     check(u_env_l.errors == 0 && u_env_f.errors == 0, {what, ": model error"});
-    u_env_l.errors = 0;
-    u_env_f.errors = 0;
+    u_env_l.errors        = 0;
+    u_env_f.errors        = 0;
 
     // The pair changes normally afterwards
     u_env_f.gcfg.to_drain = 20'(TO_DRAIN);

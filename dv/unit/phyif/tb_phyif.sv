@@ -509,20 +509,20 @@ module tb_phyif;
   // ---------------------------------------------------------------------------
   // Delay-code requester and PHY side
   // ---------------------------------------------------------------------------
-  logic        [NUM_DLY-1:0][CODE_W-1:0] codes_phy;
-  logic        [NUM_DLY-1:0][CODE_W-1:0] codes_model;
-  int unsigned                           dly_sent;
-  int unsigned                           dly_done;
-  int unsigned                           dly_seen;
-  int unsigned                           dly_wait;
-  logic                                  held_req;
-  logic                                  held_we;
-  logic        [     DLY_IDX_W-1:0]      held_idx;
-  logic        [        CODE_W-1:0]      held_wdata;
-  logic                                  draw_req;
-  logic                                  draw_we;
-  logic        [     DLY_IDX_W-1:0]      draw_idx;
-  logic        [        CODE_W-1:0]      draw_wdata;
+  logic        [  NUM_DLY-1:0][CODE_W-1:0] codes_phy;
+  logic        [  NUM_DLY-1:0][CODE_W-1:0] codes_model;
+  int unsigned                             dly_sent;
+  int unsigned                             dly_done;
+  int unsigned                             dly_seen;
+  int unsigned                             dly_wait;
+  logic                                    held_req;
+  logic                                    held_we;
+  logic        [DLY_IDX_W-1:0]             held_idx;
+  logic        [   CODE_W-1:0]             held_wdata;
+  logic                                    draw_req;
+  logic                                    draw_we;
+  logic        [DLY_IDX_W-1:0]             draw_idx;
+  logic        [   CODE_W-1:0]             draw_wdata;
 
   // Requester: in the ack cycle the port already shows the next request
   always_comb begin
