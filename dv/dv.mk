@@ -12,7 +12,9 @@ TOP_SRCS     := $(wildcard rtl/*.sv rtl/*.f rtl/chk/*.sv rtl/chk/*.f rtl/sim/*.s
 TOP_CASES    := random:11 same_address:12 id_order:13 rmw_one_bank:14 starve:15 \
                 same_cycle:16 refresh_reads:17 strobes:18 errors:19 reset:20 fw_mr:21 \
                 util_rd:22 util_mix:23 util_seq:24 dvfs_basic:31 dvfs_abort:32 \
-                dvfs_refresh_limit:33 dvfs_corner:34 dvfs_overhead:35 dvfs_stress:36
+                dvfs_refresh_limit:33 dvfs_corner:34 dvfs_overhead:35 dvfs_stress:36 \
+                dvfs_fatal:37 dvfs_abort_steps:38 dvfs_edit_abort:39 dvfs_current:40 \
+                dvfs_peer:41 dvfs_park_abort:42 dvfs_reset_steps:43
 
 top_seed      = $(patsubst $(1):%,%,$(filter $(1):%,$(TOP_CASES)))
 top_plusargs  = $(if $(filter dvfs_stress,$(1)),+SWITCHES=$(TOP_SWITCHES))

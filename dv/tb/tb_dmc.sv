@@ -934,6 +934,13 @@ module tb_dmc;
       "dvfs_corner":        test_dvfs_corner();
       "dvfs_overhead":      test_dvfs_overhead();
       "dvfs_stress":        test_dvfs_stress();
+      "dvfs_fatal":         test_dvfs_fatal();
+      "dvfs_abort_steps":   test_dvfs_abort_steps();
+      "dvfs_edit_abort":    test_dvfs_edit_abort();
+      "dvfs_current":       test_dvfs_current();
+      "dvfs_peer":          test_dvfs_peer();
+      "dvfs_park_abort":    test_dvfs_park_abort();
+      "dvfs_reset_steps":   test_dvfs_reset_steps();
       default:              lx_error($sformatf("unknown test %s", test_name));
     endcase
     end_test();

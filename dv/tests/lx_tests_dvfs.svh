@@ -5,6 +5,39 @@
 localparam longint CHANGE_LIMIT = 400000;
 
 // ---------------------------------------------------------------------------
+// Handshakes only while both channels are parked
+// ---------------------------------------------------------------------------
+bit   park_watch = 1'b0;
+logic pmic_req_last = 1'b0;
+logic clkc_req_last = 1'b0;
+logic clkc_ack_last = 1'b0;
+
+function automatic void check_parked(string what);
+  if (peer_park[FOLLOWER] !== 1'b1 || peer_tag[FOLLOWER] !== peer_tag[LEADER] ||
+      chan_power[FOLLOWER] != PWR_SRPD || chan_power[LEADER] != PWR_SRPD)
+    lx_error($sformatf(
+             "%s with park %b, tags %b and %b, channel states %s and %s",
+             what,
+             peer_park[FOLLOWER],
+             peer_tag[LEADER],
+             peer_tag[FOLLOWER],
+             chan_power[LEADER].name(),
+             chan_power[FOLLOWER].name()
+             ));
+endfunction
+
+always @(posedge clk) begin
+  if (park_watch && rst_n === 1'b1 && role[FOLLOWER] == ROLE_FOLLOWER && debt_check[FOLLOWER]) begin
+    if (pmic_req[LEADER] === 1'b1 && pmic_req_last !== 1'b1) check_parked("PMIC request");
+    if (clkc_req[LEADER] === 1'b1 && clkc_req_last !== 1'b1) check_parked("clock request");
+    if (clkc_ack === 1'b1 && clkc_ack_last !== 1'b1) check_parked("clock change");
+  end
+  pmic_req_last <= pmic_req[LEADER];
+  clkc_req_last <= clkc_req[LEADER];
+  clkc_ack_last <= clkc_ack;
+end
+
+// ---------------------------------------------------------------------------
 // Requests
 // ---------------------------------------------------------------------------
 task automatic dvfs_change(int inst, int point, output int result, output int cause);
@@ -147,6 +180,7 @@ task automatic start_pair(int to_handshake = 4000, int to_peer = 20000, int to_d
     fws[inst].to_drain     = to_drain;
   end
   start(ROLE_LEADER, ROLE_FOLLOWER, 2'b11);
+  park_watch = 1'b1;
 endtask
 
 // ---------------------------------------------------------------------------
@@ -160,6 +194,7 @@ task automatic test_dvfs_basic();
   wait_cycles(4);
   expect_change(LEADER, 1, DVFS_REJECTED, CAUSE_UNINIT);
   bring_up(2'b11, 0);
+  park_watch = 1'b1;
   expect_change(FOLLOWER, 1, DVFS_REJECTED, CAUSE_FOLLOWER);
   set_backpressure(LEADER, 90, 10);
   set_backpressure(FOLLOWER, 90, 10);
@@ -270,66 +305,103 @@ endtask
 // ---------------------------------------------------------------------------
 // dvfs_refresh_limit
 // ---------------------------------------------------------------------------
-// Urgent ports under full load at twice the refresh rate give refresh the
-// least room, so the debt climbs as far as the design lets it.
-localparam int LIMIT_POSTPONE = 16;
+// Row misses on every bank from three urgent ports keep refresh postponed,
+// so the debt climbs to the level where refresh turns urgent. A change is
+// requested there from every point, at the default rate and at four times it.
+int limit_postpone = 32;
+int limit_margin = 2;
 
-task automatic wait_debt_limit(int inst);
+function automatic lx_traffic limit_traffic();
+  lx_traffic gen = new();
+  gen.block_64    = 1'b1;
+  gen.row_count   = 256;
+  gen.block_count = 32;
+  gen.beyond_pct  = 0;
+  gen.read_pct    = 70;
+  return gen;
+endfunction
+
+task automatic wait_debt_limit(int inst, int from_point, output bit reached);
   longint begin_cycle = cycle;
-  while (chan_debt[inst] < LIMIT_POSTPONE - DEBT_SLACK) begin
+  int     peak = -1000;
+  reached = 1'b0;
+  while (chan_debt[inst] < limit_postpone - limit_margin) begin
+    if (chan_debt[inst] > peak) peak = chan_debt[inst];
     @(posedge clk);
-    if (cycle - begin_cycle > 40000) begin
+    if (cycle - begin_cycle > 60000) begin
       lx_error($sformatf(
-               "i%0d refresh debt only reached %0d of %0d under load",
+               "i%0d refresh debt reached %0d at point %0d, a change at %0d or more was wanted",
                inst,
-               debt_peak[inst],
-               LIMIT_POSTPONE
+               peak,
+               from_point,
+               limit_postpone - limit_margin
                ));
       return;
     end
   end
+  reached = 1'b1;
 endtask
 
-task automatic change_at_limit(int target);
-  wait_debt_limit(LEADER);
-  sre_debt[LEADER].delete();
-  sre_debt[FOLLOWER].delete();
+task automatic change_at_limit(int from_point, int target, string rate_name);
+  bit     reached;
+  int     request_debt [NUM_INST];
+  longint refab_before;
+  wait_debt_limit(LEADER, from_point, reached);
+  if (!reached) return;
+  for (int inst = 0; inst < NUM_INST; inst++) begin
+    request_debt[inst] = chan_debt[inst];
+    sre_debt[inst].delete();
+  end
+  refab_before = cmd_count[LEADER][CMD_REFAB];
   expect_change(LEADER, target, DVFS_DONE, CAUSE_NONE);
-  check_point(2'b11, target, "change at the postpone limit");
+  check_point(2'b11, target, $sformatf("change from point %0d at the postpone limit", from_point));
+  $display(
+      "dvfs_refresh_limit: rate %s point %0d->%0d, debt at request %0d and %0d, at SRE %p and %p, %0d REFAB",
+      rate_name, from_point, target, request_debt[LEADER], request_debt[FOLLOWER],
+      sre_debt[LEADER], sre_debt[FOLLOWER], cmd_count[LEADER][CMD_REFAB] - refab_before);
+  lx_cover($sformatf("refresh_limit_change_rate%s_point%0d", rate_name, from_point));
   for (int inst = 0; inst < NUM_INST; inst++) begin
     if (sre_debt[inst].size() == 0) lx_error($sformatf("i%0d no SRE seen", inst));
     foreach (sre_debt[inst][k])
-    if (sre_debt[inst][k] > LIMIT_POSTPONE - 8 + DEBT_SLACK)
+    if (sre_debt[inst][k] > limit_postpone - 8 + DEBT_SLACK)
       lx_error(
           $sformatf(
-          "i%0d debt %0d at SRE, at most %0d expected", inst, sre_debt[inst][k], LIMIT_POSTPONE - 8
+          "i%0d debt %0d at SRE, at most %0d expected", inst, sre_debt[inst][k], limit_postpone - 8
           ));
   end
+  if (cmd_count[LEADER][CMD_REFAB] == refab_before && request_debt[LEADER] > limit_postpone - 8)
+    lx_error($sformatf("no REFAB catch-up in a change requested with debt %0d", request_debt[LEADER]
+             ));
 endtask
 
-task automatic test_dvfs_refresh_limit();
-  lx_traffic gen = new();
+task automatic limit_round(int rate, string rate_name);
+  int point = 0;
   for (int inst = 0; inst < NUM_INST; inst++) begin
-    fws[inst].ref_rate     = RATE_TWO;
-    fws[inst].ref_postpone = LIMIT_POSTPONE;
+    fws[inst].ref_rate     = rate;
+    fws[inst].ref_postpone = limit_postpone;
   end
   start_pair();
   set_backpressure(LEADER, 100, 0);
   set_backpressure(FOLLOWER, 100, 0);
   urgent[LEADER]   = '1;
   urgent[FOLLOWER] = '1;
-  gen.block_64     = 1'b1;
-  gen.row_count    = 64;
-  gen.block_count  = 32;
-  gen.beyond_pct   = 0;
-  gen.read_pct     = 70;
-  background(2'b11, gen, 24);
-  change_at_limit(1);
-  change_at_limit(0);
-  change_at_limit(0);
+  background(2'b11, limit_traffic(), 24);
+  for (int step = 0; step < NUM_POINTS; step++) begin
+    change_at_limit(point, (point + 1) % NUM_POINTS, rate_name);
+    point = (point + 1) % NUM_POINTS;
+  end
   stop_background(2'b11);
-  $display("dvfs_refresh_limit: peak debt %0d and %0d of %0d", debt_peak[LEADER],
-           debt_peak[FOLLOWER], LIMIT_POSTPONE);
+  urgent[LEADER]   = '0;
+  urgent[FOLLOWER] = '0;
+  $display("dvfs_refresh_limit: rate %s peak debt %0d and %0d of %0d", rate_name,
+           debt_peak[LEADER], debt_peak[FOLLOWER], limit_postpone);
+endtask
+
+task automatic test_dvfs_refresh_limit();
+  void'($value$plusargs("POSTPONE=%d", limit_postpone));
+  void'($value$plusargs("MARGIN=%d", limit_margin));
+  limit_round(RATE_ONE, "x1");
+  limit_round(RATE_FOUR, "x4");
 endtask
 
 // ---------------------------------------------------------------------------
@@ -681,3 +753,5 @@ task automatic test_dvfs_stress();
   wait_idle(2'b11);
   $display("dvfs_stress: %0d switches, last point %0d", switches, point);
 endtask
+
+`include "lx_tests_dvfs_steps.svh"
