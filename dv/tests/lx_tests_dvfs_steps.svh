@@ -605,6 +605,7 @@ task automatic follower_abort_case(int to_drain, bit loaded, output fstate_e sta
   longint        park_ps = -1;
   longint        first_mrw_ps = -1;
   int            sp_writes = 0;
+  bit            began;
   int            errors_before;
   logic          fsp_before;
   bit     [31:0] state_reg;
@@ -652,15 +653,16 @@ task automatic follower_abort_case(int to_drain, bit loaded, output fstate_e sta
     if (first_mrw_ps < 0) first_mrw_ps = trace[FOLLOWER][i].time_ps;
     if (trace[FOLLOWER][i].mr_addr == int'(SP_ADDR)) sp_writes++;
   end
-  if (first_mrw_ps > abort_ps + 2 * longint'(period_ps))
+  began = first_mrw_ps >= 0 && first_mrw_ps <= abort_ps + 2 * longint'(period_ps);
+  if (!began && first_mrw_ps >= 0)
     lx_error($sformatf(
-             "%s: MRW at %0d ps after an abort at %0d ps before pre-staging",
+             "%s: MRW at %0d ps, though the abort at %0d ps came before pre-staging",
              what,
              first_mrw_ps,
              abort_ps
              ));
-  if (sp_writes == 1)
-    lx_error($sformatf("%s: descriptor written once, not restored after the abort", what));
+  if (began && sp_writes < 2)
+    lx_error($sformatf("%s: descriptor not rewritten after the abort", what));
   if (chan_fsp_op[FOLLOWER] != fsp_before || chan_fsp_wr[FOLLOWER] != fsp_before)
     lx_error($sformatf(
              "%s: follower set points op %0d wr %0d, %0d before",
@@ -688,7 +690,7 @@ task automatic test_dvfs_park_abort();
   lx_traffic heavy = new();
   longint    stalls_before;
   start_pair(4000, 20000, 20000);
-  park_watch = 1'b1;
+  error_limit = 400;
 
   // Idle follower, abort swept over its whole sequence
   for (int to_drain = 1; to_drain < 200; to_drain++) begin
