@@ -603,9 +603,7 @@ task automatic follower_abort_case(int to_drain, bit loaded, output fstate_e sta
   longint        start_ps = -1;
   longint        abort_ps = -1;
   longint        park_ps = -1;
-  longint        first_mrw_ps = -1;
   int            sp_writes = 0;
-  bit            began;
   int            errors_before;
   logic          fsp_before;
   bit     [31:0] state_reg;
@@ -647,22 +645,31 @@ task automatic follower_abort_case(int to_drain, bit loaded, output fstate_e sta
   fstate_seen[state]++;
   lx_cover($sformatf("follower_abort_%s%s", state.name(), loaded ? "_loaded" : ""));
 
-  // The descriptor is rewritten only when pre-staging had begun
+  // The descriptor is rewritten only when pre-staging had begun. A pre-stage
+  // write selects the inactive set for writing, and a write-back selects the
+  // active set twice, so the data tells the two apart.
   foreach (trace[FOLLOWER][i]) begin
-    if (trace[FOLLOWER][i].cmd != CMD_MRW) continue;
-    if (first_mrw_ps < 0) first_mrw_ps = trace[FOLLOWER][i].time_ps;
-    if (trace[FOLLOWER][i].mr_addr == int'(SP_ADDR)) sp_writes++;
+    if (trace[FOLLOWER][i].time_ps < start_ps || trace[FOLLOWER][i].cmd != CMD_MRW) continue;
+    if (trace[FOLLOWER][i].mr_addr == int'(SP_ADDR)) begin
+      bit write_select = trace[FOLLOWER][i].mr_data[SP_WR_BIT];
+      bit op_select = trace[FOLLOWER][i].mr_data[SP_OP_BIT];
+      if (sp_writes == 0 && write_select == op_select)
+        lx_error($sformatf(
+                 "%s: descriptor written back at %0d ps, though pre-staging had not begun",
+                 what,
+                 trace[FOLLOWER][i].time_ps
+                 ));
+      sp_writes++;
+    end else if (sp_writes == 0) begin
+      lx_error($sformatf(
+               "%s: MR%0d written before the pre-stage descriptor write",
+               what,
+               trace[FOLLOWER][i].mr_addr
+               ));
+    end
   end
-  began = first_mrw_ps >= 0 && first_mrw_ps <= abort_ps + 2 * longint'(period_ps);
-  if (!began && first_mrw_ps >= 0)
-    lx_error($sformatf(
-             "%s: MRW at %0d ps, though the abort at %0d ps came before pre-staging",
-             what,
-             first_mrw_ps,
-             abort_ps
-             ));
-  if (began && sp_writes < 2)
-    lx_error($sformatf("%s: descriptor not rewritten after the abort", what));
+  if (sp_writes == 1)
+    lx_error($sformatf("%s: descriptor not written back after an aborted pre-stage", what));
   if (chan_fsp_op[FOLLOWER] != fsp_before || chan_fsp_wr[FOLLOWER] != fsp_before)
     lx_error($sformatf(
              "%s: follower set points op %0d wr %0d, %0d before",
