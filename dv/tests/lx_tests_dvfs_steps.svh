@@ -496,15 +496,16 @@ endtask
 bit peer_watch_stop;
 int park_breaks;
 
+// The channel's power state lags the park by a cycle or two, so only the
+// park itself is watched here. The handshake monitor checks the power states.
 task automatic watch_follower_parked();
   bit parked = 1'b0;
   while (!peer_watch_stop) begin
     @(posedge clk);
     if (peer_req[LEADER] !== 1'b1 || peer_cmd[LEADER] != 2'd0) parked = 1'b0;
-    else if (peer_park[FOLLOWER] === 1'b1 && peer_tag[FOLLOWER] === peer_tag[LEADER]) begin
-      parked = 1'b1;
-      if (chan_power[FOLLOWER] != PWR_SRPD) park_breaks++;
-    end else if (parked) begin
+    else if (peer_park[FOLLOWER] === 1'b1 && peer_tag[FOLLOWER] === peer_tag[LEADER]) parked = 1'b1;
+    else if (parked) begin
+      $display("dvfs_peer: follower park fell at %0d ps before go", lx_now());
       park_breaks++;
       parked = 1'b0;
     end
