@@ -308,8 +308,8 @@ endtask
 // Row misses on every bank from three urgent ports keep refresh postponed,
 // so the debt climbs to the level where refresh turns urgent. A change is
 // requested there from every point, at the default rate and at four times it.
-int limit_postpone = 32;
-int limit_margin = 2;
+localparam int LIMIT_POSTPONE = 32;
+localparam int LIMIT_MARGIN = 2;
 
 function automatic lx_traffic limit_traffic();
   lx_traffic gen = new();
@@ -325,7 +325,7 @@ task automatic wait_debt_limit(int inst, int from_point, output bit reached);
   longint begin_cycle = cycle;
   int     peak = -1000;
   reached = 1'b0;
-  while (chan_debt[inst] < limit_postpone - limit_margin) begin
+  while (chan_debt[inst] < LIMIT_POSTPONE - LIMIT_MARGIN) begin
     if (chan_debt[inst] > peak) peak = chan_debt[inst];
     @(posedge clk);
     if (cycle - begin_cycle > 60000) begin
@@ -334,7 +334,7 @@ task automatic wait_debt_limit(int inst, int from_point, output bit reached);
                inst,
                peak,
                from_point,
-               limit_postpone - limit_margin
+               LIMIT_POSTPONE - LIMIT_MARGIN
                ));
       return;
     end
@@ -363,13 +363,13 @@ task automatic change_at_limit(int from_point, int target, string rate_name);
   for (int inst = 0; inst < NUM_INST; inst++) begin
     if (sre_debt[inst].size() == 0) lx_error($sformatf("i%0d no SRE seen", inst));
     foreach (sre_debt[inst][k])
-    if (sre_debt[inst][k] > limit_postpone - 8 + DEBT_SLACK)
+    if (sre_debt[inst][k] > LIMIT_POSTPONE - 8 + DEBT_SLACK)
       lx_error(
           $sformatf(
-          "i%0d debt %0d at SRE, at most %0d expected", inst, sre_debt[inst][k], limit_postpone - 8
+          "i%0d debt %0d at SRE, at most %0d expected", inst, sre_debt[inst][k], LIMIT_POSTPONE - 8
           ));
   end
-  if (cmd_count[LEADER][CMD_REFAB] == refab_before && request_debt[LEADER] > limit_postpone - 8)
+  if (cmd_count[LEADER][CMD_REFAB] == refab_before && request_debt[LEADER] > LIMIT_POSTPONE - 8)
     lx_error($sformatf("no REFAB catch-up in a change requested with debt %0d", request_debt[LEADER]
              ));
 endtask
@@ -378,7 +378,7 @@ task automatic limit_round(int rate, string rate_name);
   int point = 0;
   for (int inst = 0; inst < NUM_INST; inst++) begin
     fws[inst].ref_rate     = rate;
-    fws[inst].ref_postpone = limit_postpone;
+    fws[inst].ref_postpone = LIMIT_POSTPONE;
   end
   start_pair();
   set_backpressure(LEADER, 100, 0);
@@ -394,12 +394,10 @@ task automatic limit_round(int rate, string rate_name);
   urgent[LEADER]   = '0;
   urgent[FOLLOWER] = '0;
   $display("dvfs_refresh_limit: rate %s peak debt %0d and %0d of %0d", rate_name,
-           debt_peak[LEADER], debt_peak[FOLLOWER], limit_postpone);
+           debt_peak[LEADER], debt_peak[FOLLOWER], LIMIT_POSTPONE);
 endtask
 
 task automatic test_dvfs_refresh_limit();
-  void'($value$plusargs("POSTPONE=%d", limit_postpone));
-  void'($value$plusargs("MARGIN=%d", limit_margin));
   limit_round(RATE_ONE, "x1");
   limit_round(RATE_FOUR, "x4");
 endtask
