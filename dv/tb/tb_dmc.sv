@@ -949,6 +949,13 @@ module tb_dmc;
       "power_mr":           test_power_mr();
       "power_change":       test_power_change();
       "power_refresh_limits": test_power_refresh_limits();
+      "dvfs_fatal":         test_dvfs_fatal();
+      "dvfs_abort_steps":   test_dvfs_abort_steps();
+      "dvfs_edit_abort":    test_dvfs_edit_abort();
+      "dvfs_current":       test_dvfs_current();
+      "dvfs_peer":          test_dvfs_peer();
+      "dvfs_park_abort":    test_dvfs_park_abort();
+      "dvfs_reset_steps":   test_dvfs_reset_steps();
       default:              lx_error($sformatf("unknown test %s", test_name));
     endcase
     end_test();
