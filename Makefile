@@ -53,6 +53,7 @@ unit-%:
 	@grep -q "^TEST PASSED" $(BUILD)/unit/$*/run.log
 
 -include dv/dv.mk
+-include dv/coverage.mk
 -include formal/formal.mk
 -include model/model.mk
 -include syn/syn.mk

@@ -5,3 +5,7 @@ rtl/chk/lx_phyif_chk.sv
 rtl/chk/lx_refresh_chk.sv
 rtl/chk/lx_optab_chk.sv
 rtl/chk/lx_fsc_chk.sv
+rtl/chk/lx_axi_port_cov.sv
+rtl/chk/lx_sched_cov.sv
+rtl/chk/lx_refresh_cov.sv
+rtl/chk/lx_fsc_cov.sv

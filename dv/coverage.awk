@@ -1,0 +1,136 @@
+# =============================================================================
+# coverage.awk : line, branch and cover-point figures from coverage.dat
+# =============================================================================
+
+# Records look like  C '<fields>' <count>, with each field as \001 key \002
+# value. Instances of one module are merged, so a point counts as hit when any
+# instance hit it. Line and branch points are taken from the shipped RTL only.
+
+BEGIN {
+  FS = "'"
+  errors = 0
+}
+
+/^# SystemC::Coverage/ { next }
+
+!/^C '.*' [0-9]+$/ {
+  printf "coverage: unparsed record at line %d of the merged data\n", NR
+  errors++
+  next
+}
+
+{
+  delete field
+  count = $3 + 0
+  parts = split($2, pair, "\001")
+  for (i = 2; i <= parts; i++) {
+    split(pair[i], kv, "\002")
+    field[kv[1]] = kv[2]
+  }
+  type = field["t"]
+  file = field["f"]
+
+  # Line and branch points of the shipped RTL
+  if ((type == "line" || type == "branch") && file ~ /^rtl\/[^\/]+\.sv$/) {
+    key = type SUBSEP file SUBSEP field["l"] SUBSEP field["n"] SUBSEP field["o"]
+    if (!(key in hits)) {
+      hits[key] = 0
+      unit = unit_of(file)
+      total[type, unit]++
+      total[type, "all"]++
+      where[key] = file ":" field["l"] " " field["o"]
+    }
+    hits[key] += count
+    next
+  }
+
+  # Cover properties of the bound cover modules
+  if (type == "user" && file ~ /_cov\.sv$/) {
+    module = field["page"]
+    sub(/^v_user\//, "", module)
+    sub(/__.*$/, "", module)
+    name = field["h"]
+    sub(/^.*\.u_cov\./, "", name)
+    points[module "." name] += count
+    next
+  }
+
+  # Cover groups of the bound cover modules and the testbench
+  if (type == "covergroup" && file ~ /_cov\.sv$/) {
+    points[field["h"]] += count
+  }
+}
+
+function unit_of(file,    name) {
+  name = file
+  sub(/^rtl\//, "", name)
+  if (name ~ /^lx_axi_port/) return "axi_port"
+  if (name ~ /^lx_sched/) return "sched"
+  if (name ~ /^lx_bank/) return "bank"
+  if (name ~ /^lx_phyif/) return "phyif"
+  if (name ~ /^lx_refresh/) return "refresh"
+  if (name ~ /^lx_optab/) return "optab"
+  if (name ~ /^lx_fsc/) return "fsc"
+  return "top"
+}
+
+END {
+  for (key in hits) {
+    if (hits[key] == 0) {
+      split(key, k, SUBSEP)
+      missed[k[1], unit_of(k[2])]++
+      missed[k[1], "all"]++
+      print "uncovered " k[1] " " where[key] > missed_file
+    }
+  }
+
+  # Unit figures
+  printf "%-10s %8s %8s %8s %8s\n", "unit", "lines", "line %", "branches", "branch %"
+  n = split("axi_port sched bank phyif refresh optab fsc top all", order, " ")
+  for (i = 1; i <= n; i++) print_unit(order[i])
+
+  line_pct = percent("line", "all")
+  branch_pct = percent("branch", "all")
+  if (total["line", "all"] == 0 || total["branch", "all"] == 0) {
+    print "coverage: no line or branch points of the shipped RTL"
+    errors++
+  }
+  if (line_pct < line_min) {
+    printf "coverage: lines %.1f %% below %d %%\n", line_pct, line_min
+    errors++
+  }
+  if (branch_pct < branch_min) {
+    printf "coverage: branches %.1f %% below %d %%\n", branch_pct, branch_min
+    errors++
+  }
+
+  # Cover points
+  n = 0
+  zero = 0
+  fflush()
+  for (name in points) {
+    printf "cover %-64s %d\n", name, points[name] | "sort"
+    n++
+    if (points[name] == 0) zero++
+  }
+  close("sort")
+  if (n == 0) {
+    print "coverage: no cover points in the data"
+    errors++
+  }
+  printf "cover points: %d, %d hit, %d never hit\n", n, n - zero, zero
+  if (zero > 0) errors++
+
+  exit errors > 0
+}
+
+function percent(type, unit) {
+  if (total[type, unit] == 0) return 100
+  return 100 * (total[type, unit] - missed[type, unit]) / total[type, unit]
+}
+
+function print_unit(u) {
+  if (total["line", u] + total["branch", u] == 0) return
+  printf "%-10s %8d %7.1f%% %8d %7.1f%%\n", u, total["line", u], percent("line", u),
+    total["branch", u], percent("branch", u)
+}

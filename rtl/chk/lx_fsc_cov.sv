@@ -1,0 +1,104 @@
+// =============================================================================
+// lx_fsc_cov.sv : frequency change cover points
+// =============================================================================
+
+module lx_fsc_cov
+  import lx_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic            [        1:0] role,
+    input logic                          finish,
+    input logic                          enter_fatal,
+    input lx_dvfs_result_e               result,
+    input lx_cause_e                     cause,
+    input logic            [POINT_W-1:0] old_point,
+    input logic            [POINT_W-1:0] target
+);
+
+  logic ended;
+
+  assign ended = finish || enter_fatal;
+
+  // ---------------------------------------------------------------------------
+  // Completed changes, point to point
+  // ---------------------------------------------------------------------------
+  for (genvar from = 0; from < NUM_POINTS; from++) begin : g_from
+    for (genvar to = 0; to < NUM_POINTS; to++) begin : g_to
+      c_change :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          ended && result == DVFS_DONE && old_point == POINT_W'(from) && target == POINT_W'(to));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Abort causes by role
+  // ---------------------------------------------------------------------------
+  // A follower runs no handshake of its own, so it aborts on its drain timer,
+  // on the leader's abort or on the leader's fatal command only.
+  function automatic logic aborted(lx_role_e which, lx_cause_e why);
+    return ended && result == DVFS_ABORTED && role == which && cause == why;
+  endfunction
+
+  c_standalone_pmic_nack :
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_STANDALONE, CAUSE_PMIC_NACK));
+
+  c_standalone_pmic_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_STANDALONE, CAUSE_PMIC_TIMEOUT));
+
+  c_standalone_clk_nack :
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_STANDALONE, CAUSE_CLK_NACK));
+
+  c_standalone_clk_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_STANDALONE, CAUSE_CLK_TIMEOUT));
+
+  c_standalone_drain_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_STANDALONE, CAUSE_DRAIN_TIMEOUT));
+
+  c_standalone_fatal :
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_STANDALONE, CAUSE_FATAL));
+
+  c_leader_pmic_nack :
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_LEADER, CAUSE_PMIC_NACK));
+
+  c_leader_pmic_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_LEADER, CAUSE_PMIC_TIMEOUT));
+
+  c_leader_clk_nack :
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_LEADER, CAUSE_CLK_NACK));
+
+  c_leader_clk_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_LEADER, CAUSE_CLK_TIMEOUT));
+
+  c_leader_drain_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_LEADER, CAUSE_DRAIN_TIMEOUT));
+
+  c_leader_peer_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_LEADER, CAUSE_PEER_TIMEOUT));
+
+  c_leader_fatal :
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_LEADER, CAUSE_FATAL));
+
+  c_follower_drain_timeout :
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_FOLLOWER, CAUSE_DRAIN_TIMEOUT));
+
+  c_follower_leader_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_FOLLOWER, CAUSE_PEER_ABORT));
+
+  c_follower_fatal :
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_FOLLOWER, CAUSE_FATAL));
+
+endmodule
+
+bind lx_fsc_chg lx_fsc_cov u_cov (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .role       (role_i),
+    .finish     (finish),
+    .enter_fatal(enter_fatal),
+    .result     (result_o),
+    .cause      (cause_o),
+    .old_point  (old_point),
+    .target     (target)
+);
