@@ -79,20 +79,14 @@ module lx_cov
   covergroup cg_wrap;
     cp_write: coverpoint burst_write {bins read = {0}; bins write = {1};}
     cp_len: coverpoint burst_len {
-      bins beats_2 = {1};
-      bins beats_4 = {3};
-      bins beats_8 = {7};
-      bins beats_16 = {15};
+      bins beats_2 = {1}; bins beats_4 = {3}; bins beats_8 = {7}; bins beats_16 = {15};
     }
     x_write_len: cross cp_write, cp_len;
   endgroup
 
   covergroup cg_strobe;
     cp_strobe: coverpoint strobe_kind {
-      bins zero = {0};
-      bins sparse = {1};
-      bins contiguous = {2};
-      bins full = {3};
+      bins zero = {0}; bins sparse = {1}; bins contiguous = {2}; bins full = {3};
     }
   endgroup
 
@@ -191,9 +185,7 @@ module lx_cov
       bins refpb_wr = {PAIR_REFPB_WR};
     }
     cp_slots: coverpoint pair_slots {
-      bins slots_0_2 = {4'b0010};
-      bins slots_0_3 = {4'b0011};
-      bins slots_1_3 = {4'b0111};
+      bins slots_0_2 = {4'b0010}; bins slots_0_3 = {4'b0011}; bins slots_1_3 = {4'b0111};
     }
   endgroup
 
@@ -215,8 +207,8 @@ module lx_cov
     if (!rst_n) begin
       last_column_valid = 1'b0;
     end else begin
-      count = 0;
-      first = 0;
+      count  = 0;
+      first  = 0;
       second = 0;
       for (int phase = 0; phase < NUM_PHASES; phase++) begin
         if (phy_cmd[phase] == CMD_NOP) continue;

@@ -24,7 +24,7 @@ module lx_fsc_cov
   // ---------------------------------------------------------------------------
   // Completed changes, point to point
   // ---------------------------------------------------------------------------
-  for (genvar from = 0; from < NUM_POINTS; from++) begin : g_from
+  for (genvar from = 0; from < NUM_POINTS; from ++) begin : g_from
     for (genvar to = 0; to < NUM_POINTS; to++) begin : g_to
       c_change :
       cover property (@(posedge clk) disable iff (!rst_n)
@@ -54,7 +54,9 @@ module lx_fsc_cov
   cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_STANDALONE, CAUSE_CLK_TIMEOUT));
 
   c_standalone_drain_timeout :
-  cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_STANDALONE, CAUSE_DRAIN_TIMEOUT));
+  cover property (@(posedge clk) disable iff (!rst_n) aborted(
+      ROLE_STANDALONE, CAUSE_DRAIN_TIMEOUT
+  ));
 
   c_standalone_fatal :
   cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_STANDALONE, CAUSE_FATAL));

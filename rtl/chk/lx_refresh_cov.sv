@@ -82,21 +82,23 @@ module lx_refresh_cov
   c_sr_entered :
   cover property (@(posedge clk) disable iff (!rst_n) !in_sr ##1 in_sr && owned_next);
 
-  c_pd_wake_traffic :
-  cover property (@(posedge clk) disable iff (!rst_n) waiting && in_pd && !idle_now);
-
+  // The sequencer's wake usually comes with its own command request, which
+  // also ends idleness, so it is told apart first.
   c_pd_wake_sequencer :
-  cover property (@(posedge clk) disable iff (!rst_n) waiting && in_pd && idle_now && pm_wake);
+  cover property (@(posedge clk) disable iff (!rst_n) waiting && in_pd && pm_wake);
+
+  c_pd_wake_traffic :
+  cover property (@(posedge clk) disable iff (!rst_n) waiting && in_pd && !pm_wake && !idle_now);
 
   c_pd_wake_refresh :
   cover property (@(posedge clk) disable iff (!rst_n)
-      waiting && in_pd && idle_now && !pm_wake && due_now);
-
-  c_sr_wake_traffic :
-  cover property (@(posedge clk) disable iff (!rst_n) waiting && in_sr && !idle_now);
+      waiting && in_pd && !pm_wake && idle_now && due_now);
 
   c_sr_wake_sequencer :
-  cover property (@(posedge clk) disable iff (!rst_n) waiting && in_sr && idle_now && pm_wake);
+  cover property (@(posedge clk) disable iff (!rst_n) waiting && in_sr && pm_wake);
+
+  c_sr_wake_traffic :
+  cover property (@(posedge clk) disable iff (!rst_n) waiting && in_sr && !pm_wake && !idle_now);
 
   c_pd_left :
   cover property (@(posedge clk) disable iff (!rst_n) owned && in_pd ##1 !in_pd && !in_sr);

@@ -24,10 +24,10 @@ module lx_sched_cov
     input logic [QCNT_W-1:0] wm_high,
     input logic [QCNT_W-1:0] wm_low,
 
-    input logic                 [DEPTH-1:0] entry_valid,
-    input logic                 [DEPTH-1:0] entry_write,
-    input lx_rank_t [DEPTH-1:0]             rank,
-    input logic                 [DEPTH-1:0] wins
+    input logic     [DEPTH-1:0] entry_valid,
+    input logic     [DEPTH-1:0] entry_write,
+    input lx_rank_t [DEPTH-1:0] rank,
+    input logic     [DEPTH-1:0] wins
 );
 
   // ---------------------------------------------------------------------------

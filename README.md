@@ -42,6 +42,7 @@ The commands below run from the repository root.
 | `make lint` | Verilator `-Wall` and slang on the shipped file list |
 | `make elab` | Yosys elaboration, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | Unit testbenches and the top-level tests (`make top-<name>` runs one) |
+| `make coverage` | Line and branch coverage of the shipped RTL over the unit tests and `make top`, and the count of every cover point. Fails below 90 % of lines or branches or on a cover point never hit |
 | `make formal` | SymbiYosys proofs: queue ordering on `lx_sched`, self-refresh only when drained on `lx_fsc` |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make model` | Murphi models of the ordering protocol and the scheduler pipeline (needs `rumur`, not run in CI) |
@@ -90,7 +91,7 @@ The items below are open. Each test listed stays in the suite.
 |---|---|
 | Layout (`make pnr`) | Not run. The design is about 188,000 cells, above the size that the flow routes here in reasonable time, and no reduced-size configuration exists yet |
 | Hold timing and the fast corner | Not checked. `make synth` reports setup at the slow corner only |
-| Coverage target (`make coverage`) | Not built. Line, branch and cover-point coverage are not measured |
+| Coverage target (`make coverage`) | Built but not yet run to completion, so the 90 % line and branch figures and the cover points are not yet shown to be met. Only the refresh and bank unit runs have been measured (see the testbench document, Coverage) |
 | `dvfs_overhead` fails | The idle slow-down from point 0 to point 1 costs 71.0 and 71.5 cycles of controller overhead against the 64-cycle target. The other five cases are 31.8 to 63 cycles. The delay-code load costs about two cycles a code through the PHY interface register, and the rest of the excess is not yet broken down |
 | `dvfs_corner` fails (hang) | In the case with refresh at four times the rate, the leader aborts the change on its peer timeout before the follower has parked. The follower then never resumes admission, and the testbench watchdog ends the test with 36 bursts pending on the follower. The follower's handling of an abort that arrives before it parks is suspected and not yet analysed further |
 | `dvfs_refresh_limit` fails | The test does not bring the refresh debt to the postpone limit under load (it peaks at 8 of 16 units) before it requests the change, so the case of the requirement is not yet reached |
