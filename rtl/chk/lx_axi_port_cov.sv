@@ -14,14 +14,25 @@ module lx_axi_port_cov
     input logic rob_free
 );
 
-  // One point per port, so the instances of the three ports fill their own
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    c_wbuf_full :
-    cover property (@(posedge clk) disable iff (!rst_n) PORT == p && wbuf_full);
+  // One point per port, named apart because Verilator merges the points of
+  // identical generate blocks
+  c_wbuf_full_port0 :
+  cover property (@(posedge clk) disable iff (!rst_n) PORT == 0 && wbuf_full);
 
-    c_rob_full :
-    cover property (@(posedge clk) disable iff (!rst_n) PORT == p && !rob_free);
-  end
+  c_rob_full_port0 :
+  cover property (@(posedge clk) disable iff (!rst_n) PORT == 0 && !rob_free);
+
+  c_wbuf_full_port1 :
+  cover property (@(posedge clk) disable iff (!rst_n) PORT == 1 && wbuf_full);
+
+  c_rob_full_port1 :
+  cover property (@(posedge clk) disable iff (!rst_n) PORT == 1 && !rob_free);
+
+  c_wbuf_full_port2 :
+  cover property (@(posedge clk) disable iff (!rst_n) PORT == 2 && wbuf_full);
+
+  c_rob_full_port2 :
+  cover property (@(posedge clk) disable iff (!rst_n) PORT == 2 && !rob_free);
 
 endmodule
 

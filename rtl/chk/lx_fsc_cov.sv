@@ -24,13 +24,57 @@ module lx_fsc_cov
   // ---------------------------------------------------------------------------
   // Completed changes, point to point
   // ---------------------------------------------------------------------------
-  for (genvar from = 0; from < NUM_POINTS; from ++) begin : g_from
-    for (genvar to = 0; to < NUM_POINTS; to++) begin : g_to
-      c_change :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          ended && result == DVFS_DONE && old_point == POINT_W'(from) && target == POINT_W'(to));
-    end
-  end
+  function automatic logic changed(int from, int to);
+    return ended && result == DVFS_DONE && old_point == POINT_W'(from) && target == POINT_W'(to);
+  endfunction
+
+  c_change_0_to_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) changed(0, 0));
+
+  c_change_0_to_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) changed(0, 1));
+
+  c_change_0_to_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) changed(0, 2));
+
+  c_change_0_to_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) changed(0, 3));
+
+  c_change_1_to_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) changed(1, 0));
+
+  c_change_1_to_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) changed(1, 1));
+
+  c_change_1_to_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) changed(1, 2));
+
+  c_change_1_to_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) changed(1, 3));
+
+  c_change_2_to_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) changed(2, 0));
+
+  c_change_2_to_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) changed(2, 1));
+
+  c_change_2_to_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) changed(2, 2));
+
+  c_change_2_to_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) changed(2, 3));
+
+  c_change_3_to_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) changed(3, 0));
+
+  c_change_3_to_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) changed(3, 1));
+
+  c_change_3_to_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) changed(3, 2));
+
+  c_change_3_to_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) changed(3, 3));
 
   // ---------------------------------------------------------------------------
   // Abort causes by role

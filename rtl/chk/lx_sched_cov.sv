@@ -88,11 +88,14 @@ module lx_sched_cov
   // ---------------------------------------------------------------------------
   // Queue full with a port waiting
   // ---------------------------------------------------------------------------
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    c_queue_full :
-    cover property (@(posedge clk) disable iff (!rst_n)
-        queue_full && (req_valid[2*p] || req_valid[2*p+1]));
-  end
+  c_queue_full_port0 :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_full && (req_valid[0] || req_valid[1]));
+
+  c_queue_full_port1 :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_full && (req_valid[2] || req_valid[3]));
+
+  c_queue_full_port2 :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_full && (req_valid[4] || req_valid[5]));
 
 endmodule
 
