@@ -54,6 +54,7 @@ unit-%:
 	@! grep -qE "^$*: (0 passed|[0-9]+ passed, [1-9][0-9]* failed)" $(BUILD)/unit/$*/run.log
 
 -include dv/dv.mk
+-include dv/coverage.mk
 -include formal/formal.mk
 -include model/model.mk
 -include syn/syn.mk
