@@ -35,15 +35,21 @@ $(TOP_BIN): $(TOP_SRCS)
 # the target. Every other case must pass.
 TOP_KNOWN    := $(strip $(shell sed -n 's/^known: *//p' dv/tests/cases/known_issues.txt 2>/dev/null))
 
-# Every case runs on one build, then the target fails if any case failed
+# Every case runs on one build, JOBS at a time, then the target fails if
+# any case failed
+TOP_NAMES    := $(foreach case,$(TOP_CASES),$(firstword $(subst :, ,$(case))))
+
 top: $(TOP_BIN)
+	@rm -f $(TOP_DIR)/*.status
+	@echo $(TOP_NAMES) | tr ' ' '\n' | xargs -P $(JOBS) -I{} sh -c \
+	  '$(MAKE) --no-print-directory top-run-{} > $(TOP_DIR)/{}.status 2>&1; echo "rc=$$?" >> $(TOP_DIR)/{}.status'
 	@failed=""; passed=0; known=0; \
-	for entry in $(TOP_CASES); do \
-	  name=$${entry%%:*}; \
-	  if $(MAKE) --no-print-directory top-run-$$name; then passed=$$((passed + 1)); \
+	for name in $(TOP_NAMES); do \
+	  head -1 $(TOP_DIR)/$$name.status; \
+	  if grep -q "^rc=0$$" $(TOP_DIR)/$$name.status; then passed=$$((passed + 1)); \
 	  elif echo " $(TOP_KNOWN) " | grep -q " $$name "; then known=$$((known + 1)); \
 	    echo "$$name: known issue, not counted"; \
-	  else failed="$$failed $$name"; fi; \
+	  else failed="$$failed $$name"; sed -n '2,11{/^rc=/d;p}' $(TOP_DIR)/$$name.status; fi; \
 	done; \
 	count=$$(echo "$$failed" | wc -w); \
 	echo "top: $$passed passed, $$count failed, $$known known issues"; \

@@ -131,10 +131,10 @@ module lx_fsc_chg
   } chg_state_e;
 
   // The descriptor is written back only if pre-staging rewrote it
-  function automatic chg_state_e exit_route(logic pd, logic sr, logic staged);
+  function automatic chg_state_e exit_route(logic pd, logic sr, logic desc_written);
     if (pd) return S_ABT_PDX;
     if (sr) return S_ABT_SRX;
-    if (staged) return S_ABT_DESC;
+    if (desc_written) return S_ABT_DESC;
     return S_ABT_EXIT;
   endfunction
 

@@ -516,7 +516,7 @@ endtask
 // Urgent refresh starts a few units below POSTPONE, and the change sequence
 // settles for POSTPONE - 8, so a debt within 8 units of POSTPONE counts as
 // postponed to the limit.
-localparam int LIMIT_MARGIN = 8;
+localparam int PWR_LIMIT_MARGIN = 8;
 
 task automatic test_power_refresh_limits();
   lx_traffic gen = new();
@@ -538,7 +538,7 @@ task automatic test_power_refresh_limits();
     start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
     set_backpressure(LEADER, 100, 0);
     interval = refresh_interval_clk(rates[r]);
-    span     = (PWR_POSTPONE + PWR_PULLIN + LIMIT_MARGIN) * interval;
+    span     = (PWR_POSTPONE + PWR_PULLIN + PWR_LIMIT_MARGIN) * interval;
     if (span < 6000) span = 6000;
 
     // Pull-in while idle, power-down off
@@ -581,7 +581,7 @@ task automatic test_power_refresh_limits();
                PWR_PULLIN
                ));
     else lx_cover($sformatf("pullin_limit_rate%0d", rates[r]));
-    if ((load_max > pd_max ? load_max : pd_max) < PWR_POSTPONE - LIMIT_MARGIN)
+    if ((load_max > pd_max ? load_max : pd_max) < PWR_POSTPONE - PWR_LIMIT_MARGIN)
       lx_error($sformatf(
                "rate %0d: debt only reached %0d under load and %0d in power-down, postpone limit %0d",
                rates[r],
