@@ -47,8 +47,6 @@ The commands below run from the repository root.
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make model` | Murphi models of the ordering protocol and the scheduler pipeline (needs `rumur`, not run in CI) |
 | `make synth` | Synthesis with the OpenROAD flow for ASAP7 and slow-corner timing at 400 MHz (not run in CI) |
-| `make gl-sim` | The synthesized netlist with the platform's cell models in Verilator, one short random test at 3200 MT/s with refresh (not run in CI) |
-| `make gl-reset` | The synthesized netlist started from X in Icarus, every control output known after the specification's minimum reset (not run in CI) |
 
 Every unit testbench closes with one line `<unit>: N passed, M failed`,
 followed by `TEST PASSED` when no check failed and at least one passed, and by
