@@ -121,3 +121,4 @@ The items below are open. Each test listed stays in the suite.
 | `dvfs_refresh_limit` fails | The test does not bring the refresh debt to the postpone limit under load (it peaks at 8 of 16 units) before it requests the change, so the case of the requirement is not yet reached |
 | Power-state tests at the top level | Idle power-down and self-refresh with bursty traffic, changes requested in idle power states, and firmware MR commands in power states are tested in the refresh and fsc unit testbenches only |
 | Port reorder-buffer proof is shallow | `formal-axi_port` is bounded to 12 cycles from reset, which reaches the first few visits only. An unbounded proof needs invariants of the per-ID slot lists as helper assertions |
+| Urgency toggled every cycle | A port whose `urgent_i` changes every cycle can stall a bank whose candidates alternate with it. Found by the scheduler pipeline model, no directed test yet |
