@@ -61,17 +61,17 @@ The findings of the first review are listed below.
      - After an edit of the current point's shadow table, an abort reloads the edited timings
      - Serious
      - Loading comes after every handshake has succeeded, so an abort never reloads
-     - ``dvfs_abort`` top test
+     - ``dvfs_abort`` and ``dvfs_edit_abort`` top tests
    * - R8
      - The follower times out on its own during a long PMIC ramp and resumes under a clock change
      - Serious
      - A parked follower waits only for go, abort or fatal, and every change carries a tag
-     - ``dvfs_abort`` top test, fsc unit test
+     - ``dvfs_abort``, ``dvfs_peer`` and ``dvfs_fatal`` top tests, fsc unit test
    * - R9
      - Refresh debt passes its limit around a change
      - Serious
      - Refresh at its limit outranks sequence commands, and REFAB brings the debt to the limit less eight
-     - ``dvfs_refresh_limit`` (fails)
+     - ``dvfs_refresh_limit`` (fails, the debt reaches 27 of 32 under load where the test asks for 30)
    * - R10
      - The rank stage did a 32-way rank and select in one 2.5 ns cycle
      - Serious
@@ -86,7 +86,7 @@ The findings of the first review are listed below.
      - The overhead figure rested on a drain exclusion that the testbench could not observe
      - Serious
      - Overhead measured at the ports from the later of the request and the last drained data beat
-     - ``dvfs_overhead`` top test (fails)
+     - ``dvfs_overhead`` top test (fails, 65.5 cycles for the idle slow-down)
    * - R13
      - Six 64 x 128 arrays as flops would be about 100,000 cells
      - Serious
@@ -138,3 +138,45 @@ specification as stated.
      - Serious
      - The abort writes the descriptor register with both selects on the active set
      - fsc unit test (abort after pre-stage)
+
+4. Code review
+==============
+
+A reading of the RTL and the testbenches raised the cases below. Each was
+reproduced by a test before it was fixed.
+
+.. list-table:: Code review findings
+   :header-rows: 1
+   :widths: 6 34 9 30 21
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A leader abort that reaches the follower in precharge, pre-stage, SRE or PDE is ignored until the pending command is answered, and an SRE held back for an undrained channel is never answered
+     - Serious
+     - The follower takes an abort in every step before the park, once the command in progress is answered, and withdraws a pending SRE
+     - fsc unit test (abort in each follower step, queue full), ``dvfs_park_abort`` top test
+   * - C2
+     - An abort that reaches the follower before pre-staging still rewrites the set-point descriptor while its queue keeps opening banks
+     - Serious
+     - The descriptor is written back only when pre-staging had begun. An earlier abort resumes admission with no mode-register write
+     - Assertion ``a_desc_after_prestage`` in the sequencer checker, fsc unit test, ``dvfs_park_abort`` top test
+   * - C3
+     - A port whose urgency changes every cycle stalls a bank whose candidates alternate with it
+     - Serious
+     - Not fixed. A candidate kept until its column command cured the stall but made ``refresh_reads`` fail on one seed, so it was not taken
+     - ``urgency_toggle`` top test (fails), scheduler pipeline model
+   * - C4
+     - The rows R6 and R10 and the second-reading rows of this document did not render
+     - Minor
+     - Tables rewritten
+     - docutils with warnings as errors
+   * - C5
+     - Unit testbenches closed with a pass line only, so a testbench that checked nothing passed
+     - Minor
+     - Every unit testbench except the scheduler's closes with its counts of checks passed and failed, and ``make unit-<unit>`` fails on none passed
+     - ``make unit``
+
