@@ -114,7 +114,7 @@ Each names the make target that measured it.
 | 2:1 read-write mix | at least 60 % | 67.4 %, mean ACT gap 22.3 CK | `make top-util_mix` |
 | Sequential streams | at least 90 % | 99.0 % | `make top-util_seq` |
 | Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 24.8 to 65.5 cycles. The idle slow-down (65.0 and 65.5) misses | `make top-dvfs_overhead` |
-| 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | DVFS_1000 | `make top-dvfs_1000` |
+| 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,585 and 29,753 reads, 29,369 and 29,069 writes checked on the two instances, no error | `make top-dvfs_1000` |
 | Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | 3,250 cells, +352.8 ps setup, +7.2 ps hold, 6,795 um, 0 violations | `make pnr PNR_UNITS=lx_refresh_flat` |
 | Cells after hierarchical synthesis of the previous revision | none | 207,555 with 12 `fakeregfile_64x64` macros: scheduler 52,069, bank machines 46,432, tables 31,795, each AXI port about 17,600, PHY interface 15,187, sequencer 3,279, refresh 2,730, top 3,231 | `make synth SYNTH_HIERARCHICAL=1` |
 | Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | -238.7 ps (see the known issues) | `make synth SYNTH_HIERARCHICAL=1` |
