@@ -369,7 +369,11 @@ module lx_refresh
     else want = urgent_now || idle_now || spare_refresh;
   end
 
-  assign new_req = seq.ref_enable && !req_q && want && floor_ok;
+  // A pending idle entry holds back pull-in, so that the entry is not
+  // withdrawn and raced by a new request every interval. A due refresh still
+  // goes first.
+  assign new_req = seq.ref_enable && !req_q && want && floor_ok
+      && (due_now || !(refr.pd_req || refr.sr_req));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -398,33 +402,41 @@ module lx_refresh
   logic              pd_q;
   logic              sr_q;
   logic              wake_q;
+  logic              race_q;
   logic              owned_q;
   logic              owned_next;
   logic              wake_event;
+  logic              pwr_active;
   logic              pd_allowed;
   logic              sr_allowed;
   logic [HIST_W-1:0] asked_q;
 
-  assign pd_allowed = idle_now && (seq.pwr_state == PWR_ACTIVE) && !req_q && !new_req;
-  assign sr_allowed = idle_now && ((seq.pwr_state == PWR_ACTIVE) || in_pd) && !req_q && !new_req;
+  assign pwr_active = seq.pwr_state == PWR_ACTIVE;
+  assign pd_allowed = idle_now && pwr_active && !req_q && !new_req;
+  assign sr_allowed = idle_now && (pwr_active || in_pd) && !req_q && !new_req;
 
   // A low-power state counts as ours only if one of our requests was seen
   // shortly before it was reached. The sequencer parks the channel in
   // self-refresh on its own during a change, and that state must not be woken
   // here.
-  assign owned_next = (seq.pwr_state != PWR_ACTIVE) && (owned_q || (|asked_q));
-  assign wake_event = !idle_now || seq.pm_wake || (in_pd && due_now);
+  assign owned_next = !pwr_active && (owned_q || (|asked_q));
+  assign wake_event = !idle_now || seq.pm_wake || (in_pd && due_now) || race_q;
 
+  // The entry requests are registered to keep the port request flags off the
+  // slot arbiter path. An entry can therefore still issue in the cycle that
+  // work or a refresh arrives, and race_q then wakes the state at once.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pd_q    <= 1'b0;
       sr_q    <= 1'b0;
       wake_q  <= 1'b0;
+      race_q  <= 1'b0;
       owned_q <= 1'b0;
       asked_q <= '0;
     end else begin
-      pd_q    <= seq.ref_enable && idle_now && pd_hit_q && !sr_hit_q && !wake_q;
-      sr_q    <= seq.ref_enable && idle_now && sr_hit_q && rule_met && !wake_q;
+      pd_q    <= seq.ref_enable && pd_allowed && pd_hit_q && !sr_hit_q && !wake_q;
+      sr_q    <= seq.ref_enable && sr_allowed && sr_hit_q && rule_met && !wake_q;
+      race_q  <= (refr.pd_req || refr.sr_req) && (!idle_now || new_req);
       owned_q <= owned_next;
       wake_q  <= owned_next && (wake_q || wake_event);
       asked_q <= {asked_q[HIST_W-2:0], refr.pd_req || refr.sr_req};
@@ -438,9 +450,9 @@ module lx_refresh
   assign refr.ref_all         = all_q;
   assign refr.ref_bank        = bank_q;
   assign refr.ref_urgent      = urgent_q;
-  assign refr.pd_req          = pd_q && pd_allowed;
-  assign refr.sr_req          = sr_q && sr_allowed;
-  assign refr.wake_req        = wake_q && (seq.pwr_state != PWR_ACTIVE);
+  assign refr.pd_req          = pd_q && pwr_active && !req_q;
+  assign refr.sr_req          = sr_q && (pwr_active || in_pd) && !req_q;
+  assign refr.wake_req        = wake_q && !pwr_active;
   assign seq.ref_catchup_done = seq.ref_catchup && catchup_ready;
 
   always_ff @(posedge clk) begin

@@ -48,6 +48,9 @@ module lx_refresh_chk
   // Refresh since self-refresh exit and per-bank round
   // ---------------------------------------------------------------------------
   logic                 was_sr_q;
+  logic                 was_active_q;
+  logic                 raced;
+  logic                 entered;
   logic                 req_q;
   logic                 blocked_q;
   logic                 srx_refab_q;
@@ -56,19 +59,23 @@ module lx_refresh_chk
   logic                 rule_met;
 
   assign rule_met = srx_refab_q || (&srx_banks_q);
+  assign raced    = (pd_req || sr_req) && !(channel_idle && !pm_block);
+  assign entered  = was_active_q && (pwr_state != PWR_ACTIVE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      was_sr_q    <= 1'b0;
-      req_q       <= 1'b0;
-      blocked_q   <= 1'b0;
-      srx_refab_q <= 1'b0;
-      srx_banks_q <= '0;
-      round_q     <= '0;
+      was_sr_q     <= 1'b0;
+      was_active_q <= 1'b0;
+      req_q        <= 1'b0;
+      blocked_q    <= 1'b0;
+      srx_refab_q  <= 1'b0;
+      srx_banks_q  <= '0;
+      round_q      <= '0;
     end else begin
-      was_sr_q  <= in_sr;
-      req_q     <= ref_req;
-      blocked_q <= pm_block && !ref_catchup;
+      was_sr_q     <= in_sr;
+      was_active_q <= pwr_state == PWR_ACTIVE;
+      req_q        <= ref_req;
+      blocked_q    <= pm_block && !ref_catchup;
 
       if (was_sr_q && !in_sr) begin
         srx_refab_q <= 1'b0;
@@ -144,8 +151,10 @@ module lx_refresh_chk
   // ---------------------------------------------------------------------------
   // Idle power states and catch-up
   // ---------------------------------------------------------------------------
+  // Entry requests are registered, so they follow the idle condition one
+  // cycle late and an entry that races new work must be woken.
   a_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n) pm_block |-> !pd_req && !sr_req)
+  assert property (@(posedge clk) disable iff (!rst_n) pd_req || sr_req |-> !$past(pm_block))
   else $error("idle power-state request while blocked");
 
   a_blocked_urgent :
@@ -154,8 +163,12 @@ module lx_refresh_chk
   else $error("non-urgent refresh raised while blocked");
 
   a_power_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) pd_req || sr_req |-> channel_idle)
+  assert property (@(posedge clk) disable iff (!rst_n) pd_req || sr_req |-> $past(channel_idle))
   else $error("idle power-state request while the channel is busy");
+
+  a_race_wake :
+  assert property (@(posedge clk) disable iff (!rst_n) raced ##1 entered |=> wake_req)
+  else $error("idle entry that raced new work was not woken");
 
   a_power_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -22,6 +22,7 @@ module lx_refresh_cov
     input logic owned,
     input logic owned_next,
     input logic wake,
+    input logic race,
     input logic idle_now,
     input logic pm_wake,
     input logic due_now
@@ -100,6 +101,9 @@ module lx_refresh_cov
   c_sr_wake_traffic :
   cover property (@(posedge clk) disable iff (!rst_n) waiting && in_sr && !pm_wake && !idle_now);
 
+  c_entry_raced :
+  cover property (@(posedge clk) disable iff (!rst_n) race && owned_next);
+
   c_pd_left :
   cover property (@(posedge clk) disable iff (!rst_n) owned && in_pd ##1 !in_pd && !in_sr);
 
@@ -124,6 +128,7 @@ bind lx_refresh lx_refresh_cov #(
     .owned     (owned_q),
     .owned_next(owned_next),
     .wake      (wake_q),
+    .race      (race_q),
     .idle_now  (idle_now),
     .pm_wake   (seq.pm_wake),
     .due_now   (due_now)

@@ -483,6 +483,7 @@ module tb_refresh;
   int unsigned       timer;
   int unsigned       idle_count;
   bit                idle;
+  bit                idle_q;
   bit                in_sr;
   bit                was_sr;
   bit                refab_since_srx;
@@ -544,6 +545,7 @@ module tb_refresh;
       round_banks     <= '0;
       wake_pending    <= 0;
       settle          <= 0;
+      idle_q          <= 1'b0;
       pd_req_q        <= 1'b0;
       sr_req_q        <= 1'b0;
       wake_req_q      <= 1'b0;
@@ -623,8 +625,9 @@ module tb_refresh;
       if (pwr == PWR_PD && prev_pwr == PWR_ACTIVE) count_pd++;
       if (pwr == PWR_SR && prev_pwr == PWR_ACTIVE && owned) count_sr++;
 
-      // Power-state requests only while idle, one at a time
-      `FAIL_IF((refr.pd_req || refr.sr_req) && (!idle || refr.ref_req),
+      // Power-state requests only after an idle cycle, one at a time
+      idle_q <= idle;
+      `FAIL_IF((refr.pd_req || refr.sr_req) && (!idle_q || refr.ref_req),
                "power-state request while busy or refreshing")
       `FAIL_IF(refr.pd_req && (refr.sr_req || pwr != PWR_ACTIVE), "power-down request out of place")
       `FAIL_IF(refr.sr_req && pwr != PWR_ACTIVE && pwr != PWR_PD,
