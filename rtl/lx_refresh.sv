@@ -343,6 +343,8 @@ module lx_refresh
   logic catchup_need;
   logic catchup_ready;
   logic spare_refresh;
+  logic entry_due;
+  logic rule_need;
   logic want;
   logic new_req;
 
@@ -352,6 +354,8 @@ module lx_refresh
   assign due_now = use_all ? (debt >= due_ab_q) : (debt >= due_pb_q);
   assign catchup_need = (debt > target_q) || !rule_met;
   assign catchup_ready = !req_q && (debt <= target_q) && rule_met;
+  assign entry_due = pd_hit_q || sr_hit_q;
+  assign rule_need = sr_hit_q && !rule_met;
 
   // Refresh that does not get in the way of queued traffic
   assign spare_refresh = cfg.gcfg.ref_all_bank ?
@@ -360,12 +364,14 @@ module lx_refresh
 
   // Only urgent refresh is raised while the sequencer blocks, so that none
   // lands inside tFC or between the commands of a change. Catch-up and the
-  // debt limit still get their refresh.
+  // debt limit still get their refresh. Once an idle entry is due, pull-in
+  // stops so that it cannot hold the entry off, and only due refresh and the
+  // refresh that self-refresh entry needs are raised, as in power-down.
   always_comb begin
     if (in_sr) want = 1'b0;
     else if (seq.ref_catchup) want = urgent_now || catchup_need;
     else if (seq.pm_block) want = urgent_now;
-    else if (in_pd) want = due_now;
+    else if (in_pd || entry_due) want = due_now || rule_need;
     else want = urgent_now || idle_now || spare_refresh;
   end
 
@@ -420,7 +426,7 @@ module lx_refresh
   // self-refresh on its own during a change, and that state must not be woken
   // here.
   assign owned_next = !pwr_active && (owned_q || (|asked_q));
-  assign wake_event = !idle_now || seq.pm_wake || (in_pd && due_now) || race_q;
+  assign wake_event = !idle_now || seq.pm_wake || (in_pd && (due_now || req_q)) || race_q;
 
   // The entry requests are registered to keep the port request flags off the
   // slot arbiter path. An entry can therefore still issue in the cycle that
@@ -434,7 +440,7 @@ module lx_refresh
       owned_q <= 1'b0;
       asked_q <= '0;
     end else begin
-      pd_q    <= seq.ref_enable && pd_allowed && pd_hit_q && !sr_hit_q && !wake_q;
+      pd_q    <= seq.ref_enable && pd_allowed && pd_hit_q && !(sr_hit_q && rule_met) && !wake_q;
       sr_q    <= seq.ref_enable && sr_allowed && sr_hit_q && rule_met && !wake_q;
       race_q  <= (refr.pd_req || refr.sr_req) && (!idle_now || new_req);
       owned_q <= owned_next;

@@ -78,6 +78,7 @@ module tb_refresh;
   int unsigned pbr_cycles;
   int unsigned rfc_cycles;
   int unsigned interval;
+  int          margin;
 
   function automatic int unsigned ck(input int unsigned ps);
     return (ps + tck_ps - 1) / tck_ps;
@@ -139,6 +140,7 @@ module tb_refresh;
         + cfg.timing.t_cke + cfg.timing.t_xp + cfg.timing.t_xsr + cfg.timing.t_fc
         + cfg.timing.t_mrw + cfg.timing.t_mrr;
     urgent_budget = sum_ck / 4;
+    margin = spec_margin(sum_ck, interval);
     pbr_cycles = (cfg.timing.t_pbr2pbr + 3) / 4;
     rfc_cycles = (cfg.timing.t_rfc_ab + 3) / 4;
 
@@ -179,9 +181,10 @@ module tb_refresh;
     cfg.gcfg.sr_enable = sr_enable;
     cfg.gcfg.sr_idle = 24'(sr_idle);
 
-    $display("config %0d: rate %0d %s P %0d L %0d interval %0d budget %0d/%0d pd %0d sr %0d/%0d %s",
-             index, index % 7, all_bank ? "all-bank" : "per-bank", postpone, pullin, interval,
-             urgent_budget, pbr_cycles, pd_idle, sr_enable, sr_idle, lazy ? "lazy" : "eager");
+    $display(
+        "config %0d: rate %0d %s P %0d L %0d interval %0d margin %0d budget %0d/%0d pd %0d sr %0d/%0d %s",
+        index, index % 7, all_bank ? "all-bank" : "per-bank", postpone, pullin, interval, margin,
+        urgent_budget, pbr_cycles, pd_idle, sr_enable, sr_idle, lazy ? "lazy" : "eager");
   endtask
 
   // ---------------------------------------------------------------------------
@@ -515,6 +518,12 @@ module tb_refresh;
   bit                wake_req_q;
   lx_pwr_e           prev_pwr;
   int unsigned       pullin_slack;
+  int                debt_seen;
+  int unsigned       entry_wait;
+  int unsigned       rule_wait;
+  int unsigned       count_level_checks;
+  int unsigned       count_entry_checks;
+  int unsigned       count_rule_checks;
 
   int unsigned       refresh_time;
   int unsigned       pullin_settle;
@@ -546,6 +555,9 @@ module tb_refresh;
       wake_pending    <= 0;
       settle          <= 0;
       idle_q          <= 1'b0;
+      debt_seen       <= 0;
+      entry_wait      <= 0;
+      rule_wait       <= 0;
       pd_req_q        <= 1'b0;
       sr_req_q        <= 1'b0;
       wake_req_q      <= 1'b0;
@@ -646,6 +658,46 @@ module tb_refresh;
         else if (owned && pwr == PWR_PD) count_wake_refresh++;
       end
 
+      // Urgency at the level of the specification
+      debt_seen <= debt;
+      if (seq.ref_enable && refr.ref_req && !ref_req_q) begin
+        count_level_checks++;
+        `FAIL_IF(refr.ref_urgent != (debt_seen >= urgent_level(refr.ref_all)),
+                     $sformatf("refresh raised with urgent %0d at debt %0d, urgent level %0d",
+                               refr.ref_urgent, debt_seen, urgent_level(refr.ref_all)))
+      end
+      if (seq.ref_enable && refr.ref_req && ref_req_q && debt_seen >= urgent_level(refr.ref_all))
+        `FAIL_IF(!refr.ref_urgent, $sformatf("refresh not urgent at debt %0d", debt_seen))
+
+      // Once an idle entry is due, only due refresh and the self-refresh rule
+      // raise a request, and power-down follows at once
+      begin
+        bit pd_due;
+        bit sr_due;
+        bit rule_open;
+        pd_due    = pd_idle != 0 && idle_count >= pd_idle + 3;
+        sr_due    = sr_enable && idle_count >= sr_idle + 3;
+        rule_open = !refab_since_srx && banks_since_srx != 8'hff;
+        if (seq.ref_enable && refr.ref_req && !ref_req_q && (pd_due || sr_due)
+            && (pwr == PWR_ACTIVE || pwr == PWR_PD)) begin
+          count_entry_checks++;
+          `FAIL_IF(debt_seen < due_level(refr.ref_all) && !(sr_due && rule_open),
+                       $sformatf("refresh raised at debt %0d with an idle entry due, due level %0d",
+                                 debt_seen, due_level(refr.ref_all)))
+        end
+        if (seq.ref_enable && pd_due && pwr == PWR_ACTIVE && !(sr_due && rule_open)
+            && !refr.ref_req && !refr.pd_req && !refr.sr_req)
+          entry_wait <= entry_wait + 1;
+        else entry_wait <= 0;
+        `FAIL_IF(entry_wait > 4, $sformatf("no idle entry after %0d idle cycles", idle_count))
+        if (seq.ref_enable && sr_due && rule_open && pwr == PWR_PD && owned
+            && debt_seen >= (all_bank ? 8 : 1) - pullin && !refr.wake_req)
+          rule_wait <= rule_wait + 1;
+        else rule_wait <= 0;
+        if (seq.ref_enable && sr_due && rule_open && pwr == PWR_PD && owned) count_rule_checks++;
+        `FAIL_IF(rule_wait > 4, "power-down not left for the refresh self-refresh entry needs")
+      end
+
       // REFPB picks an idle closed bank of the round, then an idle open one
       pending_q <= refr.bank_pending;
       open_q    <= refr.bank_open;
@@ -697,6 +749,28 @@ module tb_refresh;
   // ---------------------------------------------------------------------------
   // Ref enable after reset
   // ---------------------------------------------------------------------------
+  // Urgency margin in units, as the specification gives it
+  function automatic int spec_margin(input int unsigned sum_ck, input int unsigned cycles);
+    int unsigned latency;
+    int unsigned power;
+    latency = (sum_ck + 67) / 4;
+    power   = 1;
+    while (power * 2 <= cycles) power = power * 2;
+    return (latency / power + 2 > 127) ? 127 : latency / power + 2;
+  endfunction
+
+  function automatic int urgent_level(input bit all);
+    int floor_level;
+    floor_level = (all ? 8 : 1) - pullin;
+    return (postpone - margin > floor_level) ? postpone - margin : floor_level;
+  endfunction
+
+  function automatic int due_level(input bit all);
+    int floor_level;
+    floor_level = (all ? 8 : 1) - pullin;
+    return (postpone - margin - 1 > floor_level) ? postpone - margin - 1 : floor_level;
+  endfunction
+
   int unsigned enable_left;
 
   always @(posedge clk) begin
@@ -733,6 +807,9 @@ module tb_refresh;
     count_pullin       = 0;
     count_urgent       = 0;
     count_blocked      = 0;
+    count_level_checks = 0;
+    count_entry_checks = 0;
+    count_rule_checks  = 0;
     cfg.timing         = '0;
     cfg.gcfg           = '0;
     rst_n              = 1'b0;
@@ -761,10 +838,14 @@ module tb_refresh;
     $display("catch-ups %0d, of which %0d started with no refresh since exit", count_catchup,
              count_catchup_rule);
     $display("urgent refresh raised while the sequencer blocks %0d", count_blocked);
+    $display(
+        "urgency level checks %0d, refresh raised with an idle entry due %0d, rule waits in power-down %0d",
+        count_level_checks, count_entry_checks, count_rule_checks);
     `FAIL_IF(
         count_rounds == 0 || count_pd == 0 || count_sr == 0 || count_wake_traffic == 0
         || count_wake_refresh == 0 || count_catchup == 0 || count_catchup_rule == 0
-        || count_pullin == 0 || count_urgent == 0 || count_blocked == 0,
+        || count_pullin == 0 || count_urgent == 0 || count_blocked == 0
+        || count_level_checks == 0 || count_entry_checks == 0,
         "a scenario was never reached")
 
     finish_test();
