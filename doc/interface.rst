@@ -334,10 +334,9 @@ pays eight. While initialized and not in self-refresh, one unit is added every
 tREFI / 8 cycles, scaled by the rate multiplier of ``REFCTL.RATE``, so the
 interval is tREFI >> (3 + log2 of the multiplier) cycles, with tREFI in cycles
 from the active table. The debt never exceeds ``REFCTL.POSTPONE`` units and
-never falls below minus ``REFCTL.PULLIN`` units. The controller raises a
-refresh to urgent a few units below the postpone limit, enough to cover the
-longest command sequence that can stand before it, so POSTPONE plus PULLIN must
-be at least 24 units and POSTPONE at least 16. The interval timer restarts at
+never falls below minus ``REFCTL.PULLIN`` units. Refresh turns urgent below
+the postpone limit, at the level given in section 6.1. POSTPONE plus PULLIN
+must be at least 24 units and POSTPONE at least 16. The interval timer restarts at
 self-refresh exit and at the load step of a change, and the partial interval is
 dropped at self-refresh entry. The debt is carried unchanged across
 self-refresh and across a change. The debt counting starts at zero when
@@ -417,18 +416,70 @@ testbench measures them only through the bounds stated.
 In per-bank mode (``REFCTL.ALL_BANK`` clear) the controller issues REFPB,
 choosing banks with no queued work first, and covers every bank once per round
 of eight. In all-bank mode it issues REFAB. It postpones refresh while traffic
-needs the banks, up to the postpone limit, and pulls refresh in while the
-channel is idle, down to the pull-in limit. At the postpone limit refresh wins
-over every other command. While a change or a firmware MR command is in
-progress only urgent refresh is issued, apart from the catch-up of a change.
+needs the banks and pulls refresh in while the channel is idle, within the
+levels of section 6.1. While a change or a firmware MR command is in progress
+only urgent refresh is issued, apart from the catch-up of a change.
 
-After ``PDCTL.PD_IDLE`` cycles (0 disables) with an empty queue, no read or
-write in flight and no firmware command or change in progress, the channel
-enters power-down (PDE). With ``SRCTL.SR_EN`` set, after ``SRCTL.SR_IDLE``
-cycles of the same idleness it enters self-refresh (SRE, after a refresh if the
-rule of section 4.2 requires one). Power-down is left (PDX) on any AXI
-address request, a due refresh, a firmware MR command or a change request.
-Self-refresh is left (SRX) on the same events except the refresh.
+6.1 Refresh levels
+------------------
+
+A refresh is raised when the debt of section 4.3 is at or above the level that
+applies, as listed below. R is the cost of one refresh in the current mode (1
+unit per-bank, 8 all-bank) and M is the urgency margin defined after the table.
+
+.. table:: Refresh levels
+
+   =======  =================================  ==================================================
+   Level    Debt at or above                   Raised
+   =======  =================================  ==================================================
+   Pull-in  R - PULLIN                         While the channel is idle and no idle entry is due
+   Spare    R                                  Per-bank while a bank of the round has no queued
+                                               work, all-bank while the queue is empty
+   Due      max(POSTPONE - M - 1, R - PULLIN)  In power-down and once an idle entry is due
+   Urgent   max(POSTPONE - M, R - PULLIN)      Always, ahead of every other command
+   =======  =================================  ==================================================
+
+A refresh already raised turns urgent when the debt reaches the urgent level.
+The margin M covers the longest command sequence that can stand before an
+urgent refresh, so that the debt never passes POSTPONE. S is the sum in CK of
+max(tRFCab, tRFCpb, tPBR2PBR), tRAS, tRPab, WL, tWR, tCKE, tXP, tXSR, tFC,
+tMRW and tMRR of the active timing set. L is (S + 67) / 4 cycles, rounded down,
+and M is min(127, L / 2\ :sup:`k` + 2) with the quotient rounded down, where
+2\ :sup:`k` is the largest power of two not above the refresh interval in
+cycles. Under sustained load on every bank the debt therefore peaks at the
+urgent level, not at POSTPONE. Because M grows with the rate multiplier (with
+a typical 3200 MT/s timing set and tREFI 3.904 us it is 5 at x1 and 14 at x4),
+POSTPONE must be set well above M for refresh to be postponed at the higher
+rates.
+
+6.2 Idle power states
+---------------------
+
+The channel is idle while the queue is empty, no read or write is in flight,
+no AXI address is presented and no firmware command or change is in progress.
+After ``PDCTL.PD_IDLE`` idle cycles (0 disables) the channel enters power-down
+(PDE). With ``SRCTL.SR_EN`` set, after ``SRCTL.SR_IDLE`` idle cycles it enters
+self-refresh (SRE), leaving power-down first. Both entries go through the slot
+arbiter at the lowest priority. Once an entry is due, pull-in stops, so PDE
+follows the idle time by a few cycles and at most one refresh in progress.
+Before SRE the controller issues the refreshes that the rule of section 4.2
+requires, as far as the pull-in limit allows, so SRE after a self-refresh exit
+can wait for the debt to rise.
+
+The entry requests follow idleness by one cycle, so a PDE or SRE can still be
+issued as an AXI address arrives. The channel is then woken at once. The events that end an idle state are listed below.
+
+.. table:: Wake events
+
+   =====================================  ==========  ============
+   Event                                  Power-down  Self-refresh
+   =====================================  ==========  ============
+   AXI address request                    PDX         SRX
+   Refresh at the due level               PDX         None
+   Refresh that self-refresh entry needs  PDX         None
+   Firmware MR command                    PDX         SRX
+   Change request                         PDX         SRX
+   =====================================  ==========  ============
 
 7. Operating point tables
 =========================
