@@ -135,13 +135,14 @@ without failing it.
 | `dvfs_corner` fails (hang) | In its last part, with refresh at four times the rate and both instances under load, the second change (point 1 to point 0) never reaches self-refresh on either instance. Admission stays stopped and the watchdog ends the test with 72 bursts pending. The follower's abort handling before the park was fixed (code review C1 and C2), and the remaining stall is not yet analysed |
 | `urgency_toggle` fails (hang) | A port whose `urgent_i` changes every cycle stalls a bank whose candidates alternate with it. In the test, reads wait about 20,000 cycles against a bound of 3,296, until the toggling stops. A scheduler change that keeps a bank's candidate until its column command made this test pass, but `refresh_reads` then failed on seed 17 (the port checker saw 64 newer reads accepted while one read was still open), so the change was not taken |
 | `dvfs_overhead` fails | The idle slow-down from point 0 to point 1 costs 65.0 and 65.5 cycles of controller overhead against the target of 64. This is the second attempt (71.5 before the delay codes were loaded back to back). The other cases are 24.8 to 56.0 cycles |
-| `dvfs_refresh_limit` fails | Under full load with urgent ports the refresh debt reaches 27 of 32 at every point, and the test asks for 30 before it requests the change. The specification does not give the level at which refresh turns urgent, so the corner of a change requested at the postpone limit is not reached |
+| `dvfs_refresh_limit` fails | Under full load with urgent ports the refresh debt reaches 27 of 32 at every point at x1, which is the urgent level that the specification now gives (section 6.1, margin 5). The test still asks for 30, and at x4 the stated level is 18, so the test has to ask for the stated level before the corner of a change requested at the postpone limit is shown |
 | `dvfs_park_abort` fails | The drain-timeout sweep never lands a leader abort on the follower in its parking step, and the test fails on that reach check. The other steps are reached, with no descriptor write before pre-staging and no follower channel violation |
 | `dvfs_reset_steps` fails | Every step is reached and every bring-up works, but the channel model counts a delay-code request withdrawn by the reset as a violation. The specification lets a reset withdraw it, so the model is at fault |
-| `power_bursty`, `power_wake`, `power_mr`, `power_change` fail | At the top level the channel does not enter power-down or self-refresh within the tests' windows (for example no power-down after 2,000 idle cycles with PD_IDLE 40, and no self-refresh after 3,100 cycles with SR_IDLE 600). Whether the tests' setup or the design is at fault is not yet known. The refresh unit testbench covers both states |
-| `power_refresh_limits` fails | At the four-times rate the debt reaches 2 under load and 1 in power-down, where the test asks for the postpone limit less eight. The design refreshes early while banks are free, and the test may ask for more than the specification requires |
+| `power_bursty` fails on regression seed 181 | In one power-down gap the posted writes of the burst are still draining to a single bank when the test checks for PDE, so the channel was never idle for PD_IDLE cycles. The test times the gap from the last AXI response rather than from the end of the traffic at the pins |
+| `power_change` fails | The test counts the power-down or self-refresh entry that it waited for before the request as an entry during the change. The power-step recorder, the cycle counter and the test thread run on the same clock edge, so that entry can be stamped one cycle after the request. The channel trace shows one wake and one SRE between the request and the acknowledge |
+| `power_refresh_limits` fails | With POSTPONE 16 the test asks for a debt of 8 at every rate. The design reaches the levels of the specification (section 6.1) at every rate, for example 2 under load and 1 in power-down at x4, where the margin is 14 units. The margin grows to 19 units at 400 MT/s and x4, because it counts a change's self-refresh exit and divides by a power of two not above the interval, so little postponement is left at x4 unless POSTPONE is raised |
 | Coverage (`make coverage`) | Built but never run to completion, so the 90 % line and branch figures and the cover points are not shown to be met. It is not in CI. Only the refresh, bank and port unit runs were measured (testbench document, Coverage) |
-| Setup at the slow corner | The hierarchical synthesis of the previous revision misses by 238.7 ps on a path from `s2_arvalid` through the refresh unit's idle detection, the bank unit's issue logic and the sequencer's step logic into its command register, with no flop between the units. It needs a register, for example on the ports' request and busy flags |
+| Setup at the slow corner | The hierarchical synthesis of the previous revision missed by 238.7 ps on a path from `s2_arvalid` through the refresh unit's idle detection, the bank unit's issue logic and the sequencer's step logic into its command register. The refresh unit's power-down and self-refresh requests are now registered, which cuts that path, but the synthesis has not been rerun on this revision |
 | Layout | Only `lx_refresh` has been laid out. The other units, `make synth` with its fast-corner hold report on this revision, and the gate-level checks have not been run |
 | Reset tree | `rst_n` reaches every flop with no register between, while the layout SDC times it as an input like any other, so the full-size block would not meet it. A registered reset per unit was tried and taken out again, because the bound checkers then fired in the first cycles and the reset tests were not yet passing with it |
 | Port reorder-buffer proof is shallow | `formal-axi_port` is bounded to 12 cycles from reset, which reaches the first few visits only |
