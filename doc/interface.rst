@@ -421,6 +421,9 @@ needs the banks, up to the postpone limit, and pulls refresh in while the
 channel is idle, down to the pull-in limit. At the postpone limit refresh wins
 over every other command. While a change or a firmware MR command is in
 progress only urgent refresh is issued, apart from the catch-up of a change.
+A refresh raised during a change is REFAB, also in per-bank mode, because at
+four times the rate a stream of urgent REFPB can follow faster than tRFCpb and
+hold off every all-bank command of the change.
 
 After ``PDCTL.PD_IDLE`` cycles (0 disables) with an empty queue, no read or
 write in flight and no firmware command or change in progress, the channel

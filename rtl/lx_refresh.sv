@@ -346,7 +346,10 @@ module lx_refresh
   logic want;
   logic new_req;
 
-  assign use_all = seq.ref_catchup || cfg.gcfg.ref_all_bank;
+  // Refresh is all-bank while the sequencer blocks. At four times the rate
+  // the urgent REFPB comes every tREFI/32, which is shorter than tRFCpb, and
+  // the REFPB stream would then hold off every all-bank command of a change.
+  assign use_all = seq.ref_catchup || seq.pm_block || cfg.gcfg.ref_all_bank;
   assign floor_ok = use_all ? (debt >= floor_ab_q) : (debt >= floor_pb_q);
   assign urgent_now = use_all ? (debt >= urgent_ab_q) : (debt >= urgent_pb_q);
   assign due_now = use_all ? (debt >= due_ab_q) : (debt >= due_pb_q);
