@@ -64,7 +64,13 @@ module lx_fsc_chk
     // Change state
     input logic [1:0] hs_done,
     input logic       same_point,
-    input logic       in_sr
+    input logic       in_sr,
+    input logic       drain_step,
+
+    // Active timing set
+    input logic [TIM_W-1:0] t_rfc_ab,
+    input logic [TIM_W-1:0] t_mrw,
+    input logic [TIM_W-1:0] t_fc
 );
 
   logic is_leader;
@@ -220,6 +226,36 @@ module lx_fsc_chk
   else $error("table loaded before every handshake succeeded");
 
   // ---------------------------------------------------------------------------
+  // Progress of a change
+  // ---------------------------------------------------------------------------
+  // Between the drain and SRE, and from SRX to resume, a change waits only on
+  // its own commands and on refresh. The bound allows 64 REFAB, 32 MRW and
+  // tFC, plus 1024 cycles for the other command gaps, in controller cycles of
+  // four CK. A refresh stream that holds off a sequence command breaks it.
+  localparam int STEP_W = 20;
+  localparam int STEP_REFRESHES = 64;
+  localparam int STEP_WRITES = 32;
+  localparam int STEP_GAPS = 1024;
+
+  logic              step_wait;
+  logic [STEP_W-1:0] step_count;
+  logic [STEP_W-1:0] step_limit;
+
+  assign step_wait = chg_busy && adm_stop && !drain_step && !in_sr;
+  assign step_limit = STEP_W'(STEP_REFRESHES) * ((STEP_W'(t_rfc_ab) + STEP_W'(3)) >> 2)
+      + STEP_W'(STEP_WRITES) * ((STEP_W'(t_mrw) + STEP_W'(3)) >> 2)
+      + ((STEP_W'(t_fc) + STEP_W'(3)) >> 2) + STEP_W'(STEP_GAPS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !step_wait) step_count <= '0;
+    else if (step_count != '1) step_count <= step_count + 1'b1;
+  end
+
+  a_step_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) step_count <= step_limit)
+  else $error("change held %0d cycles between drain and SRE or before resume", step_count);
+
+  // ---------------------------------------------------------------------------
   // Peer port
   // ---------------------------------------------------------------------------
   a_leader_tag_toggle :
@@ -327,5 +363,9 @@ bind lx_fsc lx_fsc_chk u_lx_fsc_chk (
     .fsp_op        (fsp_op),
     .hs_done       (u_chg.hs_done),
     .same_point    (u_chg.same_point),
-    .in_sr         (u_chg.in_sr)
+    .in_sr         (u_chg.in_sr),
+    .drain_step    (chg_pm_wake),
+    .t_rfc_ab      (cfg.timing.t_rfc_ab),
+    .t_mrw         (cfg.timing.t_mrw),
+    .t_fc          (cfg.timing.t_fc)
 );
