@@ -180,3 +180,8 @@ reproduced by a test before it was fixed.
      - Every unit testbench except the scheduler's closes with its counts of checks passed and failed, and ``make unit-<unit>`` fails on none passed
      - ``make unit``
 
+   * - C6
+     - ``dvfs_corner`` (seed 34) hangs in its last change at four times the refresh rate in per-bank mode. Both instances stay in the precharge step with admission stopped until the testbench watchdog ends the test
+     - Serious
+     - During a change the debt sits at the urgent level and an urgent REFPB follows every tREFI/32, which is shorter than tRFCpb, so PREA, REFAB, MRW and SRE never find a free slot. Refresh is now all-bank while the sequencer blocks
+     - ``dvfs_corner`` top test, assertion ``a_step_bound`` in the sequencer checker
