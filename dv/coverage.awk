@@ -4,34 +4,47 @@
 
 # Records look like  C '<fields>' <count>, with each field as \001 key \002
 # value. Instances of one module are merged, so a point counts as hit when any
-# instance hit it. Line and branch points are taken from the shipped RTL only.
+# instance hit it. A record of any other shape or type fails the report.
 
 BEGIN {
-  FS = "'"
   errors = 0
+  printf "" > missed_file
+  close(missed_file)
 }
 
-/^# SystemC::Coverage/ { next }
+/^# SystemC::Coverage-3$/ { next }
 
 !/^C '.*' [0-9]+$/ {
-  printf "coverage: unparsed record at line %d of the merged data\n", NR
-  errors++
+  unparsed("not a coverage record")
   next
 }
 
 {
   delete field
-  count = $3 + 0
-  parts = split($2, pair, "\001")
+  body = $0
+  sub(/^C '/, "", body)
+  count = body
+  sub(/^.*' /, "", count)
+  count += 0
+  sub(/' [0-9]+$/, "", body)
+  parts = split(body, pair, "\001")
   for (i = 2; i <= parts; i++) {
-    split(pair[i], kv, "\002")
+    if (split(pair[i], kv, "\002") != 2) {
+      unparsed("field without a value")
+      next
+    }
     field[kv[1]] = kv[2]
   }
   type = field["t"]
   file = field["f"]
+  if (pair[1] != "" || file == "" || field["l"] == "") {
+    unparsed("no file or line")
+    next
+  }
 
-  # Line and branch points of the shipped RTL
-  if ((type == "line" || type == "branch") && file ~ /^rtl\/[^\/]+\.sv$/) {
+  # Line and branch points, counted for the shipped RTL only
+  if (type == "line" || type == "branch") {
+    if (file !~ /^rtl\/[^\/]+\.sv$/) next
     key = type SUBSEP file SUBSEP field["l"] SUBSEP field["n"] SUBSEP field["o"]
     if (!(key in hits)) {
       hits[key] = 0
@@ -44,21 +57,28 @@ BEGIN {
     next
   }
 
-  # Cover properties of the bound cover modules
-  if (type == "user" && file ~ /_cov\.sv$/) {
+  # Cover properties, named by module and label
+  if (type == "user") {
     module = field["page"]
     sub(/^v_user\//, "", module)
     sub(/__.*$/, "", module)
-    name = field["h"]
-    sub(/^.*\.u_cov\./, "", name)
+    name = field["o"] != "" ? field["o"] : "line " field["l"]
     points[module "." name] += count
     next
   }
 
-  # Cover groups of the bound cover modules and the testbench
-  if (type == "covergroup" && file ~ /_cov\.sv$/) {
+  # Cover group bins, named by group, point and bin
+  if (type == "covergroup" && field["h"] != "") {
     points[field["h"]] += count
+    next
   }
+
+  unparsed("unknown point type '" type "'")
+}
+
+function unparsed(why) {
+  printf "coverage: unparsed record at line %d of %s, %s\n", FNR, FILENAME, why
+  errors++
 }
 
 function unit_of(file,    name) {
@@ -71,7 +91,8 @@ function unit_of(file,    name) {
   if (name ~ /^lx_refresh/) return "refresh"
   if (name ~ /^lx_optab/) return "optab"
   if (name ~ /^lx_fsc/) return "fsc"
-  return "top"
+  if (name ~ /^lx_dmc/) return "top"
+  return "common"
 }
 
 END {
@@ -80,13 +101,15 @@ END {
       split(key, k, SUBSEP)
       missed[k[1], unit_of(k[2])]++
       missed[k[1], "all"]++
-      print "uncovered " k[1] " " where[key] > missed_file
+      print "uncovered " k[1] " " where[key] | ("sort -V > " missed_file)
     }
   }
 
+  close("sort -V > " missed_file)
+
   # Unit figures
   printf "%-10s %8s %8s %8s %8s\n", "unit", "lines", "line %", "branches", "branch %"
-  n = split("axi_port sched bank phyif refresh optab fsc top all", order, " ")
+  n = split("axi_port sched bank phyif refresh optab fsc top common all", order, " ")
   for (i = 1; i <= n; i++) print_unit(order[i])
 
   line_pct = percent("line", "all")

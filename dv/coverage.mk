@@ -24,7 +24,7 @@ cov-build: $(COV_BIN) $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)/Vtb)
 
 $(COV_BIN): $(TOP_SRCS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) --timescale 1ps/1ps -f $(RTL_F) -f $(CHK_F) -f $(SIM_F) \
+	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) -MAKEFLAGS OPT_FAST=-O1 --timescale 1ps/1ps -f $(RTL_F) -f $(CHK_F) -f $(SIM_F) \
 	  -f dv/models/models.f -f dv/tb/tb.f --top-module tb_dmc -Mdir $(@D) -o Vtb_dmc \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
@@ -54,7 +54,9 @@ coverage: cov-build
 cov-run-unit-%:
 	@$(COV_DIR)/unit/$*/Vtb +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	  +verilator+coverage+file+$(COV_DIR)/data/unit-$*.dat > $(COV_DIR)/log/unit-$*.log 2>&1; \
-	  if grep -q "^TEST PASSED" $(COV_DIR)/log/unit-$*.log; then echo "unit-$*: passed"; \
+	  if grep -q "^TEST PASSED" $(COV_DIR)/log/unit-$*.log && \
+	    ! grep -qE "^$*: (0 passed|[0-9]+ passed, [1-9][0-9]* failed)" $(COV_DIR)/log/unit-$*.log; \
+	  then echo "unit-$*: passed"; \
 	  else rm -f $(COV_DIR)/data/unit-$*.dat; echo "unit-$*: FAILED, no data taken"; fi
 
 cov-run-top-%:
