@@ -883,6 +883,48 @@ module tb_regs;
     end
   endtask
 
+  // A load that arrives during a firmware code access must wait for it
+  task automatic check_load_behind_dlycmd();
+    lx_point_t t;
+    string     expected[$];
+    int        earlier;
+    int        waited;
+    seq.tab_point = 2'd1;
+    #1;
+    t = seq.tab;
+    dly_log.delete();
+    earlier = load_dones;
+    fork
+      write_reg(hv("LX_REG_DLYCMD"), field_put("LX_DLYCMD_INDEX", 2) | field_put(
+                "LX_DLYCMD_VALUE", 8'h96) | field_put("LX_DLYCMD_WRITE", 1) | field_put(
+                "LX_DLYCMD_GO", 1));
+      begin
+        @(posedge clk iff (dly.req && dly.we));
+        @(negedge clk);
+        seq.load_point = 2'd1;
+        seq.load_req   = 1'b1;
+        @(negedge clk);
+        seq.load_req = 1'b0;
+      end
+    join
+
+    waited = 0;
+    while (load_dones == earlier && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(load_dones == earlier + 1, "no load done behind DLYCMD");
+    expected.push_back("2 96");
+    for (int i = 0; i < NUM_DLY; i++) expected.push_back($sformatf("%0d %02h", i, t.dly[i]));
+    if (dly_log != expected) begin
+      fail("delay codes of a load behind DLYCMD");
+      $display("  expected %p", expected);
+      $display("  seen     %p", dly_log);
+    end else begin
+      passed++;
+    end
+  endtask
+
   task automatic check_errors();
     int unsigned bad     [$];
     int unsigned word;
@@ -978,6 +1020,7 @@ module tb_regs;
     check_state();
     check_status();
     check_tables();
+    check_load_behind_dlycmd();
     check_errors();
 
     // Every header value was compared with the package or used on the bus
