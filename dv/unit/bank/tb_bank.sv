@@ -1500,6 +1500,36 @@ module tb_bank;
     drain();
   endtask
 
+  task automatic phase_long_open_row();
+    int acts;
+    int closes;
+    $display("phase: one row left open for 66,000 idle cycles with IDLE_CLOSE 0");
+    set_mixed();
+    sequential  = 1;
+    bank_span   = 1;
+    arrival_pct = 100;
+    shuffle_pct = 0;
+    urgent_pct  = 0;
+    seq_row[0]  = ROW_MAX_W'($urandom_range(65535));
+    seq_ccol[0] = '0;
+    cfg.gcfg.page_idle = 16'd0;
+    do_reset(timing_3200());
+    refresh_on = 0;
+    traffic_on = 1;
+    wait_cycles(50);
+    drain();
+
+    // The page-idle counter saturates and must not close the row
+    acts   = n_cmd[CMD_ACT];
+    closes = n_cmd[CMD_PRE] + n_cmd[CMD_PREA];
+    wait_cycles(66000);
+    traffic_on = 1;
+    wait_cycles(200);
+    drain();
+    `FAIL_IF(n_cmd[CMD_ACT] != acts || n_cmd[CMD_PRE] + n_cmd[CMD_PREA] != closes,
+             "row closed or opened again after a long idle time with IDLE_CLOSE 0")
+  endtask
+
   task automatic phase_clear_in_park();
     $display("phase: counter clear one cycle after PDE, then PDX and SRX at once");
     set_mixed();
@@ -1567,6 +1597,7 @@ module tb_bank;
     phase_random_reads();
     phase_sequential(1);
     phase_sequential(NUM_BANKS);
+    phase_long_open_row();
     phase_clear_in_park();
     phase_switch_window();
 
