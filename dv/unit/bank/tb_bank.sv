@@ -109,6 +109,18 @@ module tb_bank;
     return t;
   endfunction
 
+  // Short read-to-precharge and read-to-write terms, so the gap sums
+  // fall to zero and tCCD sets the read-to-write turn
+  function automatic lx_timing_t timing_short();
+    lx_timing_t t;
+    t       = timing_a();
+    t.t_rtp = 0;
+    t.t_rtw = 0;
+    t.rl    = 8;
+    t.wl    = 12;
+    return t;
+  endfunction
+
   // 3200 MT/s, tCK 625 ps
   function automatic lx_timing_t timing_3200();
     lx_timing_t t;
@@ -1530,6 +1542,20 @@ module tb_bank;
              "row closed or opened again after a long idle time with IDLE_CLOSE 0")
   endtask
 
+  task automatic phase_short_timing();
+    $display("phase: mixed traffic with zero tRTP and tRTW and RL below WL");
+    set_mixed();
+    refresh_on         = 0;
+    cfg.gcfg.page_idle = 16'd24;
+    do_reset(timing_short());
+    traffic_on = 1;
+    refresh_on = 1;
+    wait_cycles(6000);
+    drain();
+    refresh_on = 0;
+    wait_refresh_done();
+  endtask
+
   task automatic phase_clear_in_park();
     $display("phase: counter clear one cycle after PDE, then PDX and SRX at once");
     set_mixed();
@@ -1598,6 +1624,7 @@ module tb_bank;
     phase_sequential(1);
     phase_sequential(NUM_BANKS);
     phase_long_open_row();
+    phase_short_timing();
     phase_clear_in_park();
     phase_switch_window();
 
