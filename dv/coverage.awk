@@ -69,7 +69,9 @@ BEGIN {
 
   # Cover group bins, named by group, point and bin
   if (type == "covergroup" && field["h"] != "") {
-    points[field["h"]] += count
+    name = field["h"]
+    sub(/^__vlAnonCG_/, "", name)
+    points[name] += count
     next
   }
 

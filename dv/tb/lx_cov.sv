@@ -2,6 +2,127 @@
 // lx_cov.sv : cover groups on the controller's ports
 // =============================================================================
 
+// The groups are kept in one object of a package, which the bound module of
+// every instance samples. A cover group declared in the module itself reads
+// the variables of one instance in every instance under this simulator.
+package lx_cov_pkg;
+  import lx_pkg::*;
+
+  localparam logic [7:0] PAIR_PRE_ACT = {CMD_PRE, CMD_ACT};
+  localparam logic [7:0] PAIR_PRE_RD = {CMD_PRE, CMD_RD};
+  localparam logic [7:0] PAIR_PRE_WR = {CMD_PRE, CMD_WR};
+  localparam logic [7:0] PAIR_REFPB_RD = {CMD_REFPB, CMD_RD};
+  localparam logic [7:0] PAIR_REFPB_WR = {CMD_REFPB, CMD_WR};
+
+  class lx_cov_groups;
+    logic       burst_write;
+    logic [2:0] burst_kind;
+    logic [7:0] burst_len;
+    logic [1:0] strobe_kind;
+    logic [1:0] resp;
+    logic [3:0] slot_cmd;
+    logic [1:0] slot_index;
+    logic [7:0] pair_kind;
+    logic [3:0] pair_slots;
+    logic       turn_to_write;
+
+    // -------------------------------------------------------------------------
+    // AXI bursts, strobes and responses
+    // -------------------------------------------------------------------------
+    covergroup cg_burst;
+      cp_write: coverpoint burst_write {bins read = {0}; bins write = {1};}
+      cp_kind: coverpoint burst_kind {
+        bins fixed_narrow = {0};
+        bins fixed_full = {1};
+        bins incr_narrow = {2};
+        bins incr_full = {3};
+        bins wrap_narrow = {4};
+        bins wrap_full = {5};
+      }
+      x_write_kind: cross cp_write, cp_kind;
+    endgroup
+
+    covergroup cg_wrap;
+      cp_write: coverpoint burst_write {bins read = {0}; bins write = {1};}
+      cp_len: coverpoint burst_len {
+        bins beats_2 = {1}; bins beats_4 = {3}; bins beats_8 = {7}; bins beats_16 = {15};
+      }
+      x_write_len: cross cp_write, cp_len;
+    endgroup
+
+    covergroup cg_strobe;
+      cp_strobe: coverpoint strobe_kind {
+        bins zero = {0}; bins sparse = {1}; bins contiguous = {2}; bins full = {3};
+      }
+    endgroup
+
+    covergroup cg_bresp;
+      cp_resp: coverpoint resp {bins okay = {0}; bins decerr = {3};}
+    endgroup
+
+    covergroup cg_rresp;
+      cp_resp: coverpoint resp {bins okay = {0}; bins slverr = {2}; bins decerr = {3};}
+    endgroup
+
+    // -------------------------------------------------------------------------
+    // PHY command slots
+    // -------------------------------------------------------------------------
+    covergroup cg_slot;
+      cp_cmd: coverpoint slot_cmd {
+        bins act = {CMD_ACT};
+        bins rd = {CMD_RD};
+        bins wr = {CMD_WR};
+        bins pre = {CMD_PRE};
+        bins prea = {CMD_PREA};
+        bins refpb = {CMD_REFPB};
+        bins refab = {CMD_REFAB};
+        bins mrw = {CMD_MRW};
+        bins mrr = {CMD_MRR};
+        bins sre = {CMD_SRE};
+        bins srx = {CMD_SRX};
+        bins pde = {CMD_PDE};
+        bins pdx = {CMD_PDX};
+      }
+      cp_slot: coverpoint slot_index {bins slot[] = {[0 : NUM_PHASES - 1]};}
+      x_cmd_slot: cross cp_cmd, cp_slot;
+    endgroup
+
+    // The timing rules leave room for a pair only with the two-CK command
+    // first and the four-CK one two or three CK later, and only for these
+    // kinds. Any other pair breaks a minimum gap of the specification.
+    covergroup cg_pair;
+      cp_kind: coverpoint pair_kind {
+        bins pre_act = {PAIR_PRE_ACT};
+        bins pre_rd = {PAIR_PRE_RD};
+        bins pre_wr = {PAIR_PRE_WR};
+        bins refpb_rd = {PAIR_REFPB_RD};
+        bins refpb_wr = {PAIR_REFPB_WR};
+      }
+      cp_slots: coverpoint pair_slots {
+        bins slots_0_2 = {4'b0010}; bins slots_0_3 = {4'b0011}; bins slots_1_3 = {4'b0111};
+      }
+    endgroup
+
+    covergroup cg_turn;
+      cp_turn: coverpoint turn_to_write {bins write_to_read = {0}; bins read_to_write = {1};}
+    endgroup
+
+    function new();
+      cg_burst  = new;
+      cg_wrap   = new;
+      cg_strobe = new;
+      cg_bresp  = new;
+      cg_rresp  = new;
+      cg_slot   = new;
+      cg_pair   = new;
+      cg_turn   = new;
+    endfunction
+  endclass
+
+  lx_cov_groups groups = new;
+
+endpackage
+
 module lx_cov
   import lx_pkg::*;
 (
@@ -38,66 +159,9 @@ module lx_cov
   localparam logic [2:0] FULL_SIZE = 3'd4;
   localparam logic [1:0] BURST_WRAP = 2'd2;
 
-  localparam logic [7:0] PAIR_PRE_ACT = {CMD_PRE, CMD_ACT};
-  localparam logic [7:0] PAIR_PRE_RD = {CMD_PRE, CMD_RD};
-  localparam logic [7:0] PAIR_PRE_WR = {CMD_PRE, CMD_WR};
-  localparam logic [7:0] PAIR_REFPB_RD = {CMD_REFPB, CMD_RD};
-  localparam logic [7:0] PAIR_REFPB_WR = {CMD_REFPB, CMD_WR};
-
-  // ---------------------------------------------------------------------------
-  // Sampled values
-  // ---------------------------------------------------------------------------
-  // Every group is sampled by hand, once for each port or slot that has an
-  // event in the cycle, so one group sees all three ports.
-  logic       burst_write;
-  logic [2:0] burst_kind;
-  logic [7:0] burst_len;
-  logic [1:0] strobe_kind;
-  logic [1:0] resp;
-  logic [3:0] slot_cmd;
-  logic [1:0] slot_index;
-  logic [7:0] pair_kind;
-  logic [3:0] pair_slots;
-  logic       turn_to_write;
-
   // ---------------------------------------------------------------------------
   // AXI bursts, strobes and responses
   // ---------------------------------------------------------------------------
-  covergroup cg_burst;
-    cp_write: coverpoint burst_write {bins read = {0}; bins write = {1};}
-    cp_kind: coverpoint burst_kind {
-      bins fixed_narrow = {0};
-      bins fixed_full = {1};
-      bins incr_narrow = {2};
-      bins incr_full = {3};
-      bins wrap_narrow = {4};
-      bins wrap_full = {5};
-    }
-    x_write_kind: cross cp_write, cp_kind;
-  endgroup
-
-  covergroup cg_wrap;
-    cp_write: coverpoint burst_write {bins read = {0}; bins write = {1};}
-    cp_len: coverpoint burst_len {
-      bins beats_2 = {1}; bins beats_4 = {3}; bins beats_8 = {7}; bins beats_16 = {15};
-    }
-    x_write_len: cross cp_write, cp_len;
-  endgroup
-
-  covergroup cg_strobe;
-    cp_strobe: coverpoint strobe_kind {
-      bins zero = {0}; bins sparse = {1}; bins contiguous = {2}; bins full = {3};
-    }
-  endgroup
-
-  covergroup cg_bresp;
-    cp_resp: coverpoint resp {bins okay = {0}; bins decerr = {3};}
-  endgroup
-
-  covergroup cg_rresp;
-    cp_resp: coverpoint resp {bins okay = {0}; bins slverr = {2}; bins decerr = {3};}
-  endgroup
-
   // A strobe is sparse when its set lanes do not form one run
   function automatic logic [1:0] strobe_class(logic [AXI_STRB_W-1:0] strobe);
     logic [AXI_STRB_W-1:0] filled;
@@ -111,40 +175,36 @@ module lx_cov
     return {burst, size == FULL_SIZE};
   endfunction
 
-  cg_burst  burst_cov = new;
-  cg_wrap   wrap_cov = new;
-  cg_strobe strobe_cov = new;
-  cg_bresp  bresp_cov = new;
-  cg_rresp  rresp_cov = new;
-
+  // Every group is sampled by hand, once for each port or slot that has an
+  // event in the cycle, so one group sees all three ports of both instances.
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (awvalid[p] && awready[p]) begin
-          burst_write = 1'b1;
-          burst_kind  = kind_of(awburst[p], awsize[p]);
-          burst_len   = awlen[p];
-          burst_cov.sample();
-          if (awburst[p] == BURST_WRAP) wrap_cov.sample();
+          lx_cov_pkg::groups.burst_write = 1'b1;
+          lx_cov_pkg::groups.burst_kind  = kind_of(awburst[p], awsize[p]);
+          lx_cov_pkg::groups.burst_len   = awlen[p];
+          lx_cov_pkg::groups.cg_burst.sample();
+          if (awburst[p] == BURST_WRAP) lx_cov_pkg::groups.cg_wrap.sample();
         end
         if (arvalid[p] && arready[p]) begin
-          burst_write = 1'b0;
-          burst_kind  = kind_of(arburst[p], arsize[p]);
-          burst_len   = arlen[p];
-          burst_cov.sample();
-          if (arburst[p] == BURST_WRAP) wrap_cov.sample();
+          lx_cov_pkg::groups.burst_write = 1'b0;
+          lx_cov_pkg::groups.burst_kind  = kind_of(arburst[p], arsize[p]);
+          lx_cov_pkg::groups.burst_len   = arlen[p];
+          lx_cov_pkg::groups.cg_burst.sample();
+          if (arburst[p] == BURST_WRAP) lx_cov_pkg::groups.cg_wrap.sample();
         end
         if (wvalid[p] && wready[p]) begin
-          strobe_kind = strobe_class(wstrb[p]);
-          strobe_cov.sample();
+          lx_cov_pkg::groups.strobe_kind = strobe_class(wstrb[p]);
+          lx_cov_pkg::groups.cg_strobe.sample();
         end
         if (bvalid[p] && bready[p]) begin
-          resp = bresp[p];
-          bresp_cov.sample();
+          lx_cov_pkg::groups.resp = bresp[p];
+          lx_cov_pkg::groups.cg_bresp.sample();
         end
         if (rvalid[p] && rready[p]) begin
-          resp = rresp[p];
-          rresp_cov.sample();
+          lx_cov_pkg::groups.resp = rresp[p];
+          lx_cov_pkg::groups.cg_rresp.sample();
         end
       end
     end
@@ -153,52 +213,8 @@ module lx_cov
   // ---------------------------------------------------------------------------
   // PHY command slots
   // ---------------------------------------------------------------------------
-  covergroup cg_slot;
-    cp_cmd: coverpoint slot_cmd {
-      bins act = {CMD_ACT};
-      bins rd = {CMD_RD};
-      bins wr = {CMD_WR};
-      bins pre = {CMD_PRE};
-      bins prea = {CMD_PREA};
-      bins refpb = {CMD_REFPB};
-      bins refab = {CMD_REFAB};
-      bins mrw = {CMD_MRW};
-      bins mrr = {CMD_MRR};
-      bins sre = {CMD_SRE};
-      bins srx = {CMD_SRX};
-      bins pde = {CMD_PDE};
-      bins pdx = {CMD_PDX};
-    }
-    cp_slot: coverpoint slot_index {bins slot[] = {[0 : NUM_PHASES - 1]};}
-    x_cmd_slot: cross cp_cmd, cp_slot;
-  endgroup
-
-  // The timing rules leave room for a pair only with the two-CK command
-  // first and the four-CK one two or three CK later, and only for these
-  // kinds. Any other pair breaks a minimum gap of the specification.
-  covergroup cg_pair;
-    cp_kind: coverpoint pair_kind {
-      bins pre_act = {PAIR_PRE_ACT};
-      bins pre_rd = {PAIR_PRE_RD};
-      bins pre_wr = {PAIR_PRE_WR};
-      bins refpb_rd = {PAIR_REFPB_RD};
-      bins refpb_wr = {PAIR_REFPB_WR};
-    }
-    cp_slots: coverpoint pair_slots {
-      bins slots_0_2 = {4'b0010}; bins slots_0_3 = {4'b0011}; bins slots_1_3 = {4'b0111};
-    }
-  endgroup
-
-  covergroup cg_turn;
-    cp_turn: coverpoint turn_to_write {bins write_to_read = {0}; bins read_to_write = {1};}
-  endgroup
-
-  cg_slot slot_cov = new;
-  cg_pair pair_cov = new;
-  cg_turn turn_cov = new;
-
-  logic   last_column_valid;
-  logic   last_column_write;
+  logic last_column_valid;
+  logic last_column_write;
 
   always @(posedge clk) begin
     int count;
@@ -212,9 +228,9 @@ module lx_cov
       second = 0;
       for (int phase = 0; phase < NUM_PHASES; phase++) begin
         if (phy_cmd[phase] == CMD_NOP) continue;
-        slot_cmd   = phy_cmd[phase];
-        slot_index = 2'(phase);
-        slot_cov.sample();
+        lx_cov_pkg::groups.slot_cmd   = phy_cmd[phase];
+        lx_cov_pkg::groups.slot_index = 2'(phase);
+        lx_cov_pkg::groups.cg_slot.sample();
 
         if (count == 0) first = phase;
         else second = phase;
@@ -222,17 +238,17 @@ module lx_cov
 
         if (cmd_is_column(lx_cmd_e'(phy_cmd[phase]))) begin
           if (last_column_valid && last_column_write != (phy_cmd[phase] == CMD_WR)) begin
-            turn_to_write = phy_cmd[phase] == CMD_WR;
-            turn_cov.sample();
+            lx_cov_pkg::groups.turn_to_write = phy_cmd[phase] == CMD_WR;
+            lx_cov_pkg::groups.cg_turn.sample();
           end
           last_column_valid = 1'b1;
           last_column_write = phy_cmd[phase] == CMD_WR;
         end
       end
       if (count == 2) begin
-        pair_kind  = {phy_cmd[first], phy_cmd[second]};
-        pair_slots = {2'(first), 2'(second)};
-        pair_cov.sample();
+        lx_cov_pkg::groups.pair_kind  = {phy_cmd[first], phy_cmd[second]};
+        lx_cov_pkg::groups.pair_slots = {2'(first), 2'(second)};
+        lx_cov_pkg::groups.cg_pair.sample();
       end
     end
   end
