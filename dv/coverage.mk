@@ -11,13 +11,14 @@ COV_PAR      ?= $(JOBS)
 
 # The channel model unit holds no shipped RTL
 COV_UNITS    := $(filter-out chan_model,$(UNITS))
+# A case listed as a known issue would add no data, so it is not run here
 COV_RUNS     := $(addprefix unit-,$(COV_UNITS)) \
-                $(addprefix top-,$(foreach case,$(TOP_CASES),$(firstword $(subst :, ,$(case)))))
+                $(addprefix top-,$(filter-out $(TOP_KNOWN),$(TOP_NAMES)))
 
 # Cover module bound into a unit testbench, if the unit has one
 cov_module    = $(wildcard rtl/chk/lx_$(if $(filter regs,$(1)),optab,$(1))_cov.sv)
 
-.PHONY: cov-build
+.PHONY: cov-build cov-report
 .SECONDEXPANSION:
 
 cov-build: $(COV_BIN) $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)/Vtb)
@@ -35,15 +36,18 @@ $(COV_DIR)/unit/%/Vtb: $(TOP_SRCS) $$(wildcard dv/unit/$$*/*)
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
 # Runs every unit and top-level case on the coverage builds, in parallel.
-# Data is kept only from runs that pass, and only a case listed as a known
-# issue may fail. The figures and the count of every cover point follow.
+# Data is kept only from runs that pass, and every run must pass. The figures
+# and the count of every cover point follow.
 coverage: cov-build
 	@rm -rf $(COV_DIR)/data $(COV_DIR)/log $(COV_DIR)/annotate
 	@mkdir -p $(COV_DIR)/data $(COV_DIR)/log
 	@echo $(COV_RUNS) | tr ' ' '\n' | xargs -P $(COV_PAR) -I{} $(MAKE) --no-print-directory cov-run-{}
+	@$(MAKE) --no-print-directory cov-report
+
+# Merges the data of the last runs and writes the report
+cov-report:
 	@missing=""; for run in $(COV_RUNS); do \
-	  [ -s $(COV_DIR)/data/$$run.dat ] || echo " $(TOP_KNOWN) " | grep -q " $${run#top-} " || \
-	    missing="$$missing $$run"; \
+	  [ -s $(COV_DIR)/data/$$run.dat ] || missing="$$missing $$run"; \
 	done; [ -z "$$missing" ] || { echo "coverage: no data from$$missing"; exit 1; }
 	@verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
 	@verilator_coverage --annotate $(COV_DIR)/annotate --annotate-min 1 $(COV_DIR)/merged.dat \
