@@ -58,6 +58,7 @@ unit-%:
 -include formal/formal.mk
 -include model/model.mk
 -include syn/syn.mk
+-include dv/gl/gl.mk
 
 mutants:
 	MUTANT_JOBS=$$(( $$(nproc) / 2 )) dv/mutants/run.sh dv/mutants/mutants.tsv $(BUILD)/mutants

@@ -44,22 +44,44 @@ a slow-down.
 1.2 Reset
 ---------
 
-``rst_n`` is synchronous and active low. While it is low and in the first cycle
-after it rises, every ready and valid output is low: ``sN_awready``,
-``sN_wready``, ``sN_arready``, ``sN_bvalid``, ``sN_rvalid``, ``pready`` is
-high only in the access phase of an APB transfer that started after reset.
-Every handshake output (``dvfs_ack_o``, ``pmic_req_o``, ``clkc_req_o``, the
-peer outputs) is low, ``phy_dram_reset_n`` is low and every PHY command slot
-carries NOP. A reset in mid-operation, including mid-change, returns every unit
-to this state, and every transaction in flight is lost. The PMIC and the clock
+``rst_n`` is synchronous and active low, and must be held low for at least two
+cycles. It is registered at the top of the block and again in each unit, so
+the block reaches its reset state over three edges and leaves it two edges
+after ``rst_n`` is sampled high. Below, edge 0 is the first rising edge of
+``clk`` that samples ``rst_n`` high, and cycle n is the cycle that ends at
+edge n. Cycle 0 is thus the first cycle in which ``rst_n`` is high.
+
+From the cycle after the first edge that samples ``rst_n`` low up to and
+including cycle 2, every ready and valid output is low (``sN_awready``,
+``sN_wready``, ``sN_arready``, ``sN_bvalid``, ``sN_rvalid``, ``pready``), every
+handshake output is low (``dvfs_ack_o``, ``pmic_req_o``, ``clkc_req_o`` and
+every peer output), ``phy_dram_reset_n`` is low, every PHY command slot carries
+NOP and ``phy_wrdata_en`` and ``phy_dly_req`` are low. No AXI or APB transfer
+completes in that time, so the inputs are ignored. The interrupt outputs
+follow two cycles later and are low up to and including cycle 2. The remaining
+outputs carry no meaning in reset.
+
+A reset in mid-operation, including mid-change, returns every unit to this
+state, and every transaction in flight is lost. The PMIC and the clock
 controller are outside the block and are not reset by it. The system must
 restore the boot voltage and the boot clock before ``rst_n`` is released, and
 firmware must initialize with the point that matches them (section 8).
 
-After reset the AXI ports accept nothing until initialization has finished
-(``STATE.INIT_DONE``). An AXI address presented in the first cycle after
-``INIT_DONE`` rises is accepted normally. APB is served from the first cycle
-after reset.
+The first transfers after reset fall in the cycles below.
+
+.. table:: First transfers after reset
+
+   ====================================  =========================================
+   Transfer                              Earliest cycle
+   ====================================  =========================================
+   APB setup phase that is served        Cycle 2, completing at edge 4
+   AXI address accepted                  The first cycle after ``INIT_DONE`` rises
+   ====================================  =========================================
+
+An APB transfer whose setup phase comes before cycle 2 is never answered, so
+PSEL must stay low until then. The AXI ports accept nothing until
+initialization has finished (``STATE.INIT_DONE``, section 9.1), and an address
+presented in the first cycle after ``INIT_DONE`` rises is accepted normally.
 
 2. Ports
 ========

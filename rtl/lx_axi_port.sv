@@ -9,7 +9,7 @@ module lx_axi_port
     parameter int ROW_W = ROW_MAX_W
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic rst_in_n,
 
     // AXI4 slave
     input  logic [  AXI_ID_W-1:0] awid,
@@ -62,6 +62,11 @@ module lx_axi_port
     output logic req_o,
     output logic decerr_o
 );
+
+  // Reset is registered once more here, so its net stays within this unit
+  logic rst_n;
+
+  always_ff @(posedge clk) rst_n <= rst_in_n;
 
   localparam int CAP_W = ROW_W + 14;
   localparam int BLK_W = CAP_W - 6;

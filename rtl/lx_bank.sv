@@ -6,7 +6,7 @@ module lx_bank
   import lx_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input logic rst_in_n,
 
     lx_cfg_if.dst   cfg,
     lx_seq_if.bank  seq,
@@ -14,6 +14,11 @@ module lx_bank
     lx_ref_if.bank  refr,
     lx_cmd_if.bank  cmd
 );
+
+  // Reset is registered once more here, so its net stays within this unit
+  logic rst_n;
+
+  always_ff @(posedge clk) rst_n <= rst_in_n;
 
   // Cycles without commands after reset and after a counter clear, while the
   // gap tables follow the active set

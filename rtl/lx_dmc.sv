@@ -239,6 +239,36 @@ module lx_dmc
   assign seq.port_req  = port_req;
 
   // ---------------------------------------------------------------------------
+  // Reset tree
+  // ---------------------------------------------------------------------------
+  // rst_n is registered here and again at the top of each unit, so the units
+  // leave reset at the second edge after rst_n is sampled high. The same flop
+  // holds the handshake, command and DRAM reset outputs in their reset state
+  // from the first edge that samples rst_n low, two edges before the units.
+  logic                       top_rst_n;
+  logic [ NUM_PORTS-1:0]      axi_awready;
+  logic [ NUM_PORTS-1:0]      axi_wready;
+  logic [ NUM_PORTS-1:0]      axi_arready;
+  logic [ NUM_PORTS-1:0]      axi_bvalid;
+  logic [ NUM_PORTS-1:0]      axi_rvalid;
+  logic                       apb_pready;
+  logic                       fsc_dvfs_ack;
+  logic                       fsc_pmic_req;
+  logic                       fsc_clkc_req;
+  logic                       fsc_peer_req;
+  logic [   POINT_W-1:0]      fsc_peer_point;
+  logic                       fsc_peer_tag;
+  logic [           1:0]      fsc_peer_cmd;
+  logic                       fsc_peer_park;
+  logic                       fsc_peer_done;
+  logic                       fsc_dram_reset_n;
+  logic [NUM_PHASES-1:0][3:0] phyif_cmd;
+  logic [NUM_PHASES-1:0]      phyif_wrdata_en;
+  logic                       phyif_dly_req;
+
+  always_ff @(posedge clk) top_rst_n <= rst_n;
+
+  // ---------------------------------------------------------------------------
   // AXI ports
   // ---------------------------------------------------------------------------
   lx_axi_port #(
@@ -246,7 +276,7 @@ module lx_dmc
       .ROW_W(ROW_W)
   ) u_port0 (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_in_n(top_rst_n),
       .awid    (s0_awid),
       .awaddr  (s0_awaddr),
       .awlen   (s0_awlen),
@@ -257,15 +287,15 @@ module lx_dmc
       .awprot  (s0_awprot),
       .awqos   (s0_awqos),
       .awvalid (s0_awvalid),
-      .awready (s0_awready),
+      .awready (axi_awready[PORT_0]),
       .wdata   (s0_wdata),
       .wstrb   (s0_wstrb),
       .wlast   (s0_wlast),
       .wvalid  (s0_wvalid),
-      .wready  (s0_wready),
+      .wready  (axi_wready[PORT_0]),
       .bid     (s0_bid),
       .bresp   (s0_bresp),
-      .bvalid  (s0_bvalid),
+      .bvalid  (axi_bvalid[PORT_0]),
       .bready  (s0_bready),
       .arid    (s0_arid),
       .araddr  (s0_araddr),
@@ -277,12 +307,12 @@ module lx_dmc
       .arprot  (s0_arprot),
       .arqos   (s0_arqos),
       .arvalid (s0_arvalid),
-      .arready (s0_arready),
+      .arready (axi_arready[PORT_0]),
       .rid     (s0_rid),
       .rdata   (s0_rdata),
       .rresp   (s0_rresp),
       .rlast   (s0_rlast),
-      .rvalid  (s0_rvalid),
+      .rvalid  (axi_rvalid[PORT_0]),
       .rready  (s0_rready),
       .cfg     (cfg),
       .seq     (seq),
@@ -299,7 +329,7 @@ module lx_dmc
       .ROW_W(ROW_W)
   ) u_port1 (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_in_n(top_rst_n),
       .awid    (s1_awid),
       .awaddr  (s1_awaddr),
       .awlen   (s1_awlen),
@@ -310,15 +340,15 @@ module lx_dmc
       .awprot  (s1_awprot),
       .awqos   (s1_awqos),
       .awvalid (s1_awvalid),
-      .awready (s1_awready),
+      .awready (axi_awready[PORT_1]),
       .wdata   (s1_wdata),
       .wstrb   (s1_wstrb),
       .wlast   (s1_wlast),
       .wvalid  (s1_wvalid),
-      .wready  (s1_wready),
+      .wready  (axi_wready[PORT_1]),
       .bid     (s1_bid),
       .bresp   (s1_bresp),
-      .bvalid  (s1_bvalid),
+      .bvalid  (axi_bvalid[PORT_1]),
       .bready  (s1_bready),
       .arid    (s1_arid),
       .araddr  (s1_araddr),
@@ -330,12 +360,12 @@ module lx_dmc
       .arprot  (s1_arprot),
       .arqos   (s1_arqos),
       .arvalid (s1_arvalid),
-      .arready (s1_arready),
+      .arready (axi_arready[PORT_1]),
       .rid     (s1_rid),
       .rdata   (s1_rdata),
       .rresp   (s1_rresp),
       .rlast   (s1_rlast),
-      .rvalid  (s1_rvalid),
+      .rvalid  (axi_rvalid[PORT_1]),
       .rready  (s1_rready),
       .cfg     (cfg),
       .seq     (seq),
@@ -352,7 +382,7 @@ module lx_dmc
       .ROW_W(ROW_W)
   ) u_port2 (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_in_n(top_rst_n),
       .awid    (s2_awid),
       .awaddr  (s2_awaddr),
       .awlen   (s2_awlen),
@@ -363,15 +393,15 @@ module lx_dmc
       .awprot  (s2_awprot),
       .awqos   (s2_awqos),
       .awvalid (s2_awvalid),
-      .awready (s2_awready),
+      .awready (axi_awready[PORT_2]),
       .wdata   (s2_wdata),
       .wstrb   (s2_wstrb),
       .wlast   (s2_wlast),
       .wvalid  (s2_wvalid),
-      .wready  (s2_wready),
+      .wready  (axi_wready[PORT_2]),
       .bid     (s2_bid),
       .bresp   (s2_bresp),
-      .bvalid  (s2_bvalid),
+      .bvalid  (axi_bvalid[PORT_2]),
       .bready  (s2_bready),
       .arid    (s2_arid),
       .araddr  (s2_araddr),
@@ -383,12 +413,12 @@ module lx_dmc
       .arprot  (s2_arprot),
       .arqos   (s2_arqos),
       .arvalid (s2_arvalid),
-      .arready (s2_arready),
+      .arready (axi_arready[PORT_2]),
       .rid     (s2_rid),
       .rdata   (s2_rdata),
       .rresp   (s2_rresp),
       .rlast   (s2_rlast),
-      .rvalid  (s2_rvalid),
+      .rvalid  (axi_rvalid[PORT_2]),
       .rready  (s2_rready),
       .cfg     (cfg),
       .seq     (seq),
@@ -405,7 +435,7 @@ module lx_dmc
   // ---------------------------------------------------------------------------
   lx_sched u_sched (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_in_n(top_rst_n),
       .cfg     (cfg),
       .seq     (seq),
       .chunk0  (chunk0),
@@ -416,13 +446,13 @@ module lx_dmc
   );
 
   lx_bank u_bank (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .seq  (seq),
-      .cand (cand),
-      .refr (refr),
-      .cmd  (cmd)
+      .clk     (clk),
+      .rst_in_n(top_rst_n),
+      .cfg     (cfg),
+      .seq     (seq),
+      .cand    (cand),
+      .refr    (refr),
+      .cmd     (cmd)
   );
 
   // ---------------------------------------------------------------------------
@@ -430,7 +460,7 @@ module lx_dmc
   // ---------------------------------------------------------------------------
   lx_phyif u_phyif (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_in_n        (top_rst_n),
       .cfg             (cfg),
       .seq             (seq),
       .cmd             (cmd),
@@ -439,7 +469,7 @@ module lx_dmc
       .wbuf2           (wbuf2),
       .rret            (rret),
       .dly             (dly),
-      .phy_cmd         (phy_cmd),
+      .phy_cmd         (phyif_cmd),
       .phy_cmd_bank    (phy_cmd_bank),
       .phy_cmd_addr    (phy_cmd_addr),
       .phy_cmd_bl32    (phy_cmd_bl32),
@@ -447,11 +477,11 @@ module lx_dmc
       .phy_cmd_mr_addr (phy_cmd_mr_addr),
       .phy_cmd_mr_data (phy_cmd_mr_data),
       .phy_wrdata      (phy_wrdata),
-      .phy_wrdata_en   (phy_wrdata_en),
+      .phy_wrdata_en   (phyif_wrdata_en),
       .phy_wrdata_mask (phy_wrdata_mask),
       .phy_rddata      (phy_rddata),
       .phy_rddata_valid(phy_rddata_valid),
-      .phy_dly_req     (phy_dly_req),
+      .phy_dly_req     (phyif_dly_req),
       .phy_dly_we      (phy_dly_we),
       .phy_dly_idx     (phy_dly_idx),
       .phy_dly_wdata   (phy_dly_wdata),
@@ -463,7 +493,7 @@ module lx_dmc
 
   lx_refresh u_refresh (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_in_n        (top_rst_n),
       .cfg             (cfg),
       .seq             (seq),
       .refr            (refr),
@@ -483,7 +513,7 @@ module lx_dmc
 
   lx_optab u_optab (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_in_n   (top_rst_n),
       .paddr      (paddr),
       .psel       (psel),
       .penable    (penable),
@@ -492,7 +522,7 @@ module lx_dmc
       .pstrb      (pstrb),
       .pprot      (pprot),
       .prdata     (prdata),
-      .pready     (pready),
+      .pready     (apb_pready),
       .pslverr    (pslverr),
       .role_i     (role_i),
       .evt_i      (evt),
@@ -505,36 +535,69 @@ module lx_dmc
 
   lx_fsc u_fsc (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_in_n      (top_rst_n),
       .cfg           (cfg),
       .seq           (seq),
       .role_i        (role_i),
       .dvfs_req_i    (dvfs_req_i),
       .dvfs_point_i  (dvfs_point_i),
-      .dvfs_ack_o    (dvfs_ack_o),
+      .dvfs_ack_o    (fsc_dvfs_ack),
       .dvfs_status_o (dvfs_status_o),
-      .pmic_req_o    (pmic_req_o),
+      .pmic_req_o    (fsc_pmic_req),
       .pmic_vsel_o   (pmic_vsel_o),
       .pmic_ack_i    (pmic_ack_i),
       .pmic_nack_i   (pmic_nack_i),
-      .clkc_req_o    (clkc_req_o),
+      .clkc_req_o    (fsc_clkc_req),
       .clkc_sel_o    (clkc_sel_o),
       .clkc_ack_i    (clkc_ack_i),
       .clkc_nack_i   (clkc_nack_i),
-      .peer_req_o    (peer_req_o),
-      .peer_point_o  (peer_point_o),
-      .peer_tag_o    (peer_tag_o),
-      .peer_cmd_o    (peer_cmd_o),
-      .peer_park_o   (peer_park_o),
-      .peer_done_o   (peer_done_o),
+      .peer_req_o    (fsc_peer_req),
+      .peer_point_o  (fsc_peer_point),
+      .peer_tag_o    (fsc_peer_tag),
+      .peer_cmd_o    (fsc_peer_cmd),
+      .peer_park_o   (fsc_peer_park),
+      .peer_done_o   (fsc_peer_done),
       .peer_req_i    (peer_req_i),
       .peer_point_i  (peer_point_i),
       .peer_tag_i    (peer_tag_i),
       .peer_cmd_i    (peer_cmd_i),
       .peer_park_i   (peer_park_i),
       .peer_done_i   (peer_done_i),
-      .dram_reset_n_o(phy_dram_reset_n),
+      .dram_reset_n_o(fsc_dram_reset_n),
       .evt_o         (fsc_evt)
   );
+
+  // ---------------------------------------------------------------------------
+  // Outputs held in reset
+  // ---------------------------------------------------------------------------
+  assign s0_awready       = top_rst_n && axi_awready[PORT_0];
+  assign s0_wready        = top_rst_n && axi_wready[PORT_0];
+  assign s0_arready       = top_rst_n && axi_arready[PORT_0];
+  assign s0_bvalid        = top_rst_n && axi_bvalid[PORT_0];
+  assign s0_rvalid        = top_rst_n && axi_rvalid[PORT_0];
+  assign s1_awready       = top_rst_n && axi_awready[PORT_1];
+  assign s1_wready        = top_rst_n && axi_wready[PORT_1];
+  assign s1_arready       = top_rst_n && axi_arready[PORT_1];
+  assign s1_bvalid        = top_rst_n && axi_bvalid[PORT_1];
+  assign s1_rvalid        = top_rst_n && axi_rvalid[PORT_1];
+  assign s2_awready       = top_rst_n && axi_awready[PORT_2];
+  assign s2_wready        = top_rst_n && axi_wready[PORT_2];
+  assign s2_arready       = top_rst_n && axi_arready[PORT_2];
+  assign s2_bvalid        = top_rst_n && axi_bvalid[PORT_2];
+  assign s2_rvalid        = top_rst_n && axi_rvalid[PORT_2];
+  assign pready           = top_rst_n && apb_pready;
+  assign dvfs_ack_o       = top_rst_n && fsc_dvfs_ack;
+  assign pmic_req_o       = top_rst_n && fsc_pmic_req;
+  assign clkc_req_o       = top_rst_n && fsc_clkc_req;
+  assign peer_req_o       = top_rst_n && fsc_peer_req;
+  assign peer_point_o     = top_rst_n ? fsc_peer_point : '0;
+  assign peer_tag_o       = top_rst_n && fsc_peer_tag;
+  assign peer_cmd_o       = top_rst_n ? fsc_peer_cmd : '0;
+  assign peer_park_o      = top_rst_n && fsc_peer_park;
+  assign peer_done_o      = top_rst_n && fsc_peer_done;
+  assign phy_dram_reset_n = top_rst_n && fsc_dram_reset_n;
+  assign phy_cmd          = top_rst_n ? phyif_cmd : '{default: CMD_NOP};
+  assign phy_wrdata_en    = top_rst_n ? phyif_wrdata_en : '0;
+  assign phy_dly_req      = top_rst_n && phyif_dly_req;
 
 endmodule

@@ -6,7 +6,7 @@ module lx_fsc
   import lx_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input logic rst_in_n,
 
     lx_cfg_if.dst cfg,
     lx_seq_if.fsc seq,
@@ -41,6 +41,11 @@ module lx_fsc
     output logic    dram_reset_n_o,
     output lx_evt_t evt_o
 );
+
+  // Reset is registered once more here, so its net stays within this unit
+  logic rst_n;
+
+  always_ff @(posedge clk) rst_n <= rst_in_n;
 
   localparam int TIMER_W = 20;
   localparam logic [PRE_CNT_W-1:0] PRE_LIMIT = PRE_CNT_W'(PRE_MR_MAX);

@@ -6,7 +6,7 @@ module lx_optab
   import lx_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input logic rst_in_n,
 
     // APB4 slave
     input  logic [  APB_ADDR_W-1:0] paddr,
@@ -29,6 +29,11 @@ module lx_optab
     lx_seq_if.optab seq,
     lx_dly_if.optab dly
 );
+
+  // Reset is registered once more here, so its net stays within this unit
+  logic rst_n;
+
+  always_ff @(posedge clk) rst_n <= rst_in_n;
 
   // ---------------------------------------------------------------------------
   // APB transfer

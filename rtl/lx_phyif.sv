@@ -6,7 +6,7 @@ module lx_phyif
   import lx_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input logic rst_in_n,
 
     lx_cfg_if.dst    cfg,
     lx_seq_if.phyif  seq,
@@ -39,6 +39,11 @@ module lx_phyif
     output logic rd_missing_o,
     output logic rd_unexpected_o
 );
+
+  // Reset is registered once more here, so its net stays within this unit
+  logic rst_n;
+
+  always_ff @(posedge clk) rst_n <= rst_in_n;
 
   // ---------------------------------------------------------------------------
   // Command slots

@@ -6,7 +6,7 @@ module lx_refresh
   import lx_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input logic rst_in_n,
 
     lx_cfg_if.dst     cfg,
     lx_seq_if.refresh seq,
@@ -14,6 +14,11 @@ module lx_refresh
 
     output logic refresh_issued_o
 );
+
+  // Reset is registered once more here, so its net stays within this unit
+  logic rst_n;
+
+  always_ff @(posedge clk) rst_n <= rst_in_n;
 
   localparam int LEVEL_W = DEBT_W + 2;
   localparam int SUM_W = 16;

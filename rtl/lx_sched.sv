@@ -10,7 +10,7 @@ module lx_sched
     parameter int BANKS = NUM_BANKS
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic rst_in_n,
 
     lx_cfg_if.dst     cfg,
     lx_seq_if.sched   seq,
@@ -21,6 +21,11 @@ module lx_sched
 
     input logic [NUM_PORTS-1:0] urgent_i
 );
+
+  // Reset is registered once more here, so its net stays within this unit
+  logic rst_n;
+
+  always_ff @(posedge clk) rst_n <= rst_in_n;
 
   // ---------------------------------------------------------------------------
   // Requesters

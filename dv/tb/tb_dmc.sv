@@ -409,7 +409,7 @@ module tb_dmc;
   // ---------------------------------------------------------------------------
   // Outputs in reset
   // ---------------------------------------------------------------------------
-  logic rst_sampled = 1'b1;
+  logic [2:0] rst_sampled = 3'b111;
 
   function automatic void check_reset_outputs(int inst);
     string bad;
@@ -430,17 +430,20 @@ module tb_dmc;
       bad = {bad, " peer outputs"};
     if (phy_dram_reset_n[inst] !== 1'b0) bad = {bad, " phy_dram_reset_n"};
     if (phy_cmd[inst] !== '0) bad = {bad, " phy_cmd"};
+    if (phy_wrdata_en[inst] !== '0) bad = {bad, " phy_wrdata_en"};
+    if (phy_dly_req[inst] !== 1'b0) bad = {bad, " phy_dly_req"};
     if (bad != "") lx_error($sformatf("i%0d in reset:%s", inst, bad));
   endfunction
 
-  // The outputs seen at an edge were set at the edge before, so they are
-  // checked when rst_n was low at that earlier edge.
+  // The outputs seen at an edge were set at the edge before. They are held
+  // from the first edge that samples rst_n low to the second edge after it is
+  // sampled high, so they are checked while any of the last three samples is low.
   always @(posedge clk) begin
-    if (env_ready && rst_sampled === 1'b0) begin
+    if (env_ready && rst_sampled !== 3'b111) begin
       check_reset_outputs(LEADER);
       check_reset_outputs(FOLLOWER);
     end
-    rst_sampled <= rst_n;
+    rst_sampled <= {rst_sampled[1:0], rst_n};
   end
 
   // ---------------------------------------------------------------------------

@@ -181,7 +181,9 @@ task automatic test_reset();
     stream_stop = 1'b1;
     reset_dut(8 + 5 * round);
 
-    // APB access in the first cycle after reset
+    // APB access with its setup phase in the first cycle that is served,
+    // two cycles after the first cycle with rst_n high
+    wait_cycles(2);
     apbs[LEADER].read(REG_ID, data, 1'b0, 1'b1);
     if (data != ID_VALUE) lx_error($sformatf("ID %08h in the first access after reset", data));
     apbs[LEADER].read(REG_STATE, data);

@@ -87,7 +87,7 @@ module lx_fsc_formal
 
   lx_fsc u_fsc (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_in_n      (rst_n),
       .cfg           (cfg),
       .seq           (seq),
       .role_i        (role_i),
@@ -123,14 +123,19 @@ module lx_fsc_formal
   // Property
   // ---------------------------------------------------------------------------
   logic first = 1'b1;
+  logic second = 1'b1;
   logic drained;
 
-  always_ff @(posedge clk) first <= 1'b0;
+  always_ff @(posedge clk) begin
+    first  <= 1'b0;
+    second <= first;
+  end
 
   assign drained = seq.sched_empty && !(|seq.port_busy) && !seq.phy_busy;
 
   always_comb begin
-    if (first) assume (!rst_n);
+    // Two cycles, because the unit registers its reset before use
+    if (first || second) assume (!rst_n);
   end
 
   // Self-refresh entry is requested only with admission stopped and every

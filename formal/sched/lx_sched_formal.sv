@@ -77,7 +77,7 @@ module lx_sched_formal
       .BANKS(BANKS)
   ) u_sched (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_in_n(rst_n),
       .cfg     (cfg),
       .seq     (seq),
       .chunk0  (chunk0),

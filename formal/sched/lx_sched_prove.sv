@@ -34,6 +34,18 @@ module lx_sched_prove
 );
 
   // ---------------------------------------------------------------------------
+  // Initial state
+  // ---------------------------------------------------------------------------
+  // The unit's reset is its own flop, which starts low like the input reset
+  logic first = 1'b1;
+
+  always_ff @(posedge clk) first <= 1'b0;
+
+  always_comb begin
+    if (first) assume (!rst_n);
+  end
+
+  // ---------------------------------------------------------------------------
   // Accepted chunk
   // ---------------------------------------------------------------------------
   logic      taken;

@@ -9,7 +9,7 @@ module lx_axi_port_chk
     parameter int ROW_W = ROW_MAX_W
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // AXI
     input logic [  AXI_ID_W-1:0] awid,
@@ -100,6 +100,16 @@ module lx_axi_port_chk
     input logic req_o
 );
 
+  // Checker reset
+  // The unit's reset flop is random until its first edge, so nothing is
+  // checked before the unit has been seen in reset.
+  logic armed = 1'b0;
+  logic rst_n;
+
+  always @(posedge clk) if (!unit_rst_n) armed <= 1'b1;
+
+  assign rst_n = unit_rst_n && armed;
+
   localparam int CAP_W = ROW_W + 14;
   localparam int TRACK = 64;
   localparam int TRACK_W = $clog2(TRACK);
@@ -134,12 +144,12 @@ module lx_axi_port_chk
   end
 
   always @(posedge clk) begin
-    out_of_reset_q <= rst_n;
-    if (!rst_n) reset_seen_q <= 1'b1;
+    out_of_reset_q <= unit_rst_n;
+    if (!unit_rst_n) reset_seen_q <= 1'b1;
   end
 
   a_axi_quiet_in_reset :
-  assert property (@(posedge clk) !(rst_n && out_of_reset_q) |->
+  assert property (@(posedge clk) !(unit_rst_n && out_of_reset_q) |->
       !awready && !wready && !arready && !bvalid && !rvalid);
 
   // Internal flops hold their reset value from the second edge in reset
@@ -577,7 +587,7 @@ bind lx_axi_port lx_axi_port_chk #(
     .ROW_W(ROW_W)
 ) u_chk (
     .clk                (clk),
-    .rst_n              (rst_n),
+    .unit_rst_n         (rst_n),
     .awid               (awid),
     .awaddr             (awaddr),
     .awlen              (awlen),

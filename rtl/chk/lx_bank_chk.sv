@@ -6,7 +6,7 @@ module lx_bank_chk
   import lx_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     input lx_timing_t                  timing,
     input lx_cmd_t    [NUM_PHASES-1:0] slot,
@@ -27,6 +27,16 @@ module lx_bank_chk
     input logic                    issue_valid,
     input logic    [NUM_BANKS-1:0] open_valid
 );
+
+  // Checker reset
+  // The unit's reset flop is random until its first edge, so nothing is
+  // checked before the unit has been seen in reset.
+  logic armed = 1'b0;
+  logic rst_n;
+
+  always @(posedge clk) if (!unit_rst_n) armed <= 1'b1;
+
+  assign rst_n = unit_rst_n && armed;
 
   // A time far enough back that no rule reaches it
   localparam longint NEVER = -64'sd1_000_000;
@@ -420,7 +430,7 @@ module lx_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n) !viol_state_out);
 
   a_slots_nop_in_reset :
-  assert property (@(posedge clk) !rst_n |=> count_len(
+  assert property (@(posedge clk) !unit_rst_n |=> count_len(
       slot, 3'd4
   ) == 0 && count_len(
       slot, 3'd2
@@ -499,7 +509,7 @@ endmodule
 
 bind lx_bank lx_bank_chk u_lx_bank_chk (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .unit_rst_n     (rst_n),
     .timing         (cfg.timing),
     .slot           (cmd.slot),
     .seq_cmd_req    (seq.cmd_req),

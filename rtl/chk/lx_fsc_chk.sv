@@ -6,7 +6,7 @@ module lx_fsc_chk
   import lx_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     input logic [1:0] role_i,
 
@@ -67,6 +67,16 @@ module lx_fsc_chk
     input logic       in_sr
 );
 
+  // Checker reset
+  // The unit's reset flop is random until its first edge, so nothing is
+  // checked before the unit has been seen in reset.
+  logic armed = 1'b0;
+  logic rst_n;
+
+  always @(posedge clk) if (!unit_rst_n) armed <= 1'b1;
+
+  assign rst_n = unit_rst_n && armed;
+
   logic is_leader;
   logic is_follower;
   logic drained;
@@ -79,7 +89,7 @@ module lx_fsc_chk
   // Reset
   // ---------------------------------------------------------------------------
   a_reset_outputs :
-  assert property (@(posedge clk) !rst_n |=>
+  assert property (@(posedge clk) !unit_rst_n |=>
       !dvfs_ack_o && !pmic_req_o && !clkc_req_o && !peer_req_o && (peer_cmd_o == PEER_NONE)
       && !peer_park_o && !peer_done_o && !dram_reset_n_o && !cmd_req)
   else $error("handshake output high or DRAM reset released in or just after reset");
@@ -280,7 +290,7 @@ endmodule
 
 bind lx_fsc lx_fsc_chk u_lx_fsc_chk (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .unit_rst_n    (rst_n),
     .role_i        (role_i),
     .dvfs_req      (dvfs_req),
     .dvfs_ack_o    (dvfs_ack_o),

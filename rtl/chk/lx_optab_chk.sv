@@ -6,7 +6,7 @@ module lx_optab_chk
   import lx_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // APB
     input logic [APB_ADDR_W-1:0] paddr,
@@ -42,11 +42,21 @@ module lx_optab_chk
     input logic [APB_DATA_W-1:0] status
 );
 
+  // Checker reset
+  // The unit's reset flop is random until its first edge, so nothing is
+  // checked before the unit has been seen in reset.
+  logic armed = 1'b0;
+  logic rst_n;
+
+  always @(posedge clk) if (!unit_rst_n) armed <= 1'b1;
+
+  assign rst_n = unit_rst_n && armed;
+
   // ---------------------------------------------------------------------------
   // APB
   // ---------------------------------------------------------------------------
   a_ready_reset :
-  assert property (@(posedge clk) !rst_n |=> !pready)
+  assert property (@(posedge clk) !unit_rst_n |=> !pready)
   else $error("PREADY high in or just after reset");
 
   a_ready_phase :
@@ -144,7 +154,7 @@ endmodule
 
 bind lx_optab lx_optab_chk u_lx_optab_chk (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .unit_rst_n   (rst_n),
     .paddr        (paddr),
     .psel         (psel),
     .penable      (penable),

@@ -11,7 +11,7 @@ module lx_phyif_chk
     parameter int MARK_AW = 2
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     input lx_cmd_t [NUM_PHASES-1:0] slot,
     input logic    [     TIM_W-1:0] wl,
@@ -59,6 +59,16 @@ module lx_phyif_chk
     input logic [   CODE_W-1:0] phy_dly_wdata,
     input logic                 phy_dly_ack
 );
+
+  // Checker reset
+  // The unit's reset flop is random until its first edge, so nothing is
+  // checked before the unit has been seen in reset.
+  logic armed = 1'b0;
+  logic rst_n;
+
+  always @(posedge clk) if (!unit_rst_n) armed <= 1'b1;
+
+  assign rst_n = unit_rst_n && armed;
 
   localparam int WINDOW = 128;
   localparam int JOB_DEPTH = 32;
@@ -370,7 +380,7 @@ endmodule
 
 bind lx_phyif lx_phyif_chk u_lx_phyif_chk (
     .clk            (clk),
-    .rst_n          (rst_n),
+    .unit_rst_n     (rst_n),
     .slot           (cmd.slot),
     .wl             (cfg.timing.wl),
     .phy_cmd        (phy_cmd),

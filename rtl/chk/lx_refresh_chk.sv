@@ -6,7 +6,7 @@ module lx_refresh_chk
   import lx_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     input logic        [LIMIT_W-1:0] postpone,
     input logic        [LIMIT_W-1:0] pullin,
@@ -28,6 +28,16 @@ module lx_refresh_chk
     input logic              wake_req,
     input logic              refresh_issued
 );
+
+  // Checker reset
+  // The unit's reset flop is random until its first edge, so nothing is
+  // checked before the unit has been seen in reset.
+  logic armed = 1'b0;
+  logic rst_n;
+
+  always @(posedge clk) if (!unit_rst_n) armed <= 1'b1;
+
+  assign rst_n = unit_rst_n && armed;
 
   localparam int LEVEL_W = DEBT_W + 2;
   localparam int CATCHUP_GAP = 8;
@@ -180,7 +190,7 @@ endmodule
 
 bind lx_refresh lx_refresh_chk u_lx_refresh_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .unit_rst_n(rst_n),
     .postpone(cfg.gcfg.ref_postpone),
     .pullin(cfg.gcfg.ref_pullin),
     .debt(debt_q),

@@ -10,7 +10,7 @@ module lx_sched_chk
     parameter int IDX_W = $clog2(DEPTH)
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // Requesters
     input logic      [  NUM_REQ-1:0] req_valid,
@@ -41,6 +41,16 @@ module lx_sched_chk
     input logic                     issue_valid,
     input logic     [   QIDX_W-1:0] issue_qidx
 );
+
+  // Checker reset
+  // The unit's reset flop is random until its first edge, so nothing is
+  // checked before the unit has been seen in reset.
+  logic armed = 1'b0;
+  logic rst_n;
+
+  always @(posedge clk) if (!unit_rst_n) armed <= 1'b1;
+
+  assign rst_n = unit_rst_n && armed;
 
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
   localparam logic [QCNT_W-1:0] QUEUE_SIZE = QCNT_W'(DEPTH);
@@ -430,7 +440,7 @@ bind lx_sched lx_sched_chk #(
     .BANKS(BANKS)
 ) u_chk (
     .clk         (clk),
-    .rst_n       (rst_n),
+    .unit_rst_n  (rst_n),
     .req_valid   (req_valid),
     .req_ready   (req_ready),
     .req_chunk   (req_chunk),

@@ -124,7 +124,7 @@ module tb_axi_port;
       .ROW_W(ROW_W)
   ) u_dut (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_in_n(rst_n),
       .awid    (awid),
       .awaddr  (awaddr),
       .awlen   (awlen),

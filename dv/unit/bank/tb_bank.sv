@@ -33,13 +33,13 @@ module tb_bank;
   lx_cmd_if cmd ();
 
   lx_bank u_dut (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .seq  (seq),
-      .cand (cand),
-      .refr (refr),
-      .cmd  (cmd)
+      .clk     (clk),
+      .rst_in_n(rst_n),
+      .cfg     (cfg),
+      .seq     (seq),
+      .cand    (cand),
+      .refr    (refr),
+      .cmd     (cmd)
   );
 
   // ---------------------------------------------------------------------------

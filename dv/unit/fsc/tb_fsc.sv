@@ -97,7 +97,7 @@ module tb_fsc;
 
   lx_fsc u_lead (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_in_n      (rst_n),
       .cfg           (cfg_l),
       .seq           (seq_l),
       .role_i        (role_lead),
@@ -131,7 +131,7 @@ module tb_fsc;
 
   lx_fsc u_follow (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_in_n      (rst_n),
       .cfg           (cfg_f),
       .seq           (seq_f),
       .role_i        (ROLE_FOLLOWER),

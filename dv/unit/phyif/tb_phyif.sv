@@ -13,6 +13,7 @@ module tb_phyif;
 
   logic clk;
   logic rst_n;
+  logic rst_drive_n;
   int   errors;
   int   passed;
 
@@ -48,7 +49,7 @@ module tb_phyif;
 
   lx_phyif dut (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_in_n        (rst_drive_n),
       .cfg             (cfg),
       .seq             (seq),
       .cmd             (cmd),
@@ -126,6 +127,10 @@ module tb_phyif;
     cfg.timing.phy_rl = PHYRL_W'(phy_rl);
     $display("latency: WL %0d RL %0d PHY_RL %0d", wl, rl, phy_rl);
   endtask
+
+  // The unit registers its reset, so the testbench follows the same
+  // registered reset and stays in step with the unit
+  always @(posedge clk) rst_n <= rst_drive_n;
 
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -672,13 +677,14 @@ module tb_phyif;
     cmd.slot         = '0;
     last_slot        = '0;
     rst_n            = 1'b0;
+    rst_drive_n      = 1'b0;
 
     for (int index = 0; index < NUM_CONFIGS; index++) begin
       @(negedge clk);
       set_latency();
       clear_models();
       repeat (3) @(posedge clk);
-      rst_n <= 1'b1;
+      rst_drive_n <= 1'b1;
       hold_traffic = 1'b0;
 
       // A new timing set between two halves of traffic, with nothing in flight
@@ -697,7 +703,7 @@ module tb_phyif;
       reset_at     = $urandom_range(CONFIG_CYCLES / 2, CONFIG_CYCLES / 8);
       drops_before = count_drops;
       repeat (reset_at) @(posedge clk);
-      rst_n <= 1'b0;
+      rst_drive_n <= 1'b0;
       hold_traffic = 1'b1;
       @(posedge clk);
       count_missing    = count_drops;

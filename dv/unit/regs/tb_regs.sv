@@ -66,7 +66,7 @@ module tb_regs;
 
   lx_optab dut (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_in_n   (rst_n),
       .paddr      (paddr),
       .psel       (psel),
       .penable    (penable),

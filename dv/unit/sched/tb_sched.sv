@@ -42,7 +42,7 @@ module tb_sched;
 
   lx_sched u_dut (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_in_n(rst_n),
       .cfg     (cfg),
       .seq     (seq),
       .chunk0  (chunk0),

@@ -50,6 +50,8 @@ The commands below run from the repository root.
 | `make model` | Murphi models of the ordering protocol and the scheduler pipeline (needs `rumur`, not run in CI) |
 | `make synth` | Synthesis of the full-size block with the OpenROAD flow for ASAP7, setup at the slow corner and hold at the fast corner at 400 MHz (not run in CI) |
 | `make pnr` | Layout of each unit with the stock flow from one config and one SDC, then `syn/pnr_check.py` on the reports (not run in CI) |
+| `make gl-sim` | The synthesized netlist with the platform's cell models in Verilator, one short random test at 3200 MT/s with refresh (not run in CI) |
+| `make gl-reset` | The synthesized netlist started from X in Icarus, every control output known after the specification's minimum reset (not run in CI) |
 
 Every unit testbench except the scheduler's closes with one line
 `<unit>: N passed, M failed`, followed by `TEST PASSED` when no check failed
