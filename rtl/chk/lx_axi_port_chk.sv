@@ -9,6 +9,7 @@ module lx_axi_port_chk
     parameter int ROW_W = ROW_MAX_W
 ) (
     input logic clk,
+    input logic rst_in_n,
     input logic unit_rst_n,
 
     // AXI
@@ -101,12 +102,16 @@ module lx_axi_port_chk
 );
 
   // Checker reset
-  // The unit's reset flop is random until its first edge, so nothing is
-  // checked before the unit has been seen in reset.
+  // The unit's reset flop starts random, so a single low sample proves
+  // nothing. Checking starts once it has been low at two edges in a row.
+  logic low_seen = 1'b0;
   logic armed = 1'b0;
   logic rst_n;
 
-  always @(posedge clk) if (!unit_rst_n) armed <= 1'b1;
+  always @(posedge clk) begin
+    low_seen <= !unit_rst_n;
+    if (!unit_rst_n && low_seen) armed <= 1'b1;
+  end
 
   assign rst_n = unit_rst_n && armed;
 
@@ -168,20 +173,26 @@ module lx_axi_port_chk
   // ---------------------------------------------------------------------------
   // AXI handshakes
   // ---------------------------------------------------------------------------
+  // A master drops valid with the reset it sees, which reaches rst_in_n up to
+  // one edge later. A drop is therefore excused when rst_in_n is low at the
+  // same edge or the next.
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid && !awready ##1 (rst_in_n && !(awvalid && $stable(
       {awid, awaddr, awlen, awsize, awburst}
-  ));
+  ))) |=> !rst_in_n);
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wvalid && !wready ##1 (rst_in_n && !(wvalid && $stable(
       {wdata, wstrb, wlast}
-  ));
+  ))) |=> !rst_in_n);
 
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid && !arready ##1 (rst_in_n && !(arvalid && $stable(
       {arid, araddr, arlen, arsize, arburst}
-  ));
+  ))) |=> !rst_in_n);
 
   a_b_stable :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
@@ -587,6 +598,7 @@ bind lx_axi_port lx_axi_port_chk #(
     .ROW_W(ROW_W)
 ) u_chk (
     .clk                (clk),
+    .rst_in_n           (rst_in_n),
     .unit_rst_n         (rst_n),
     .awid               (awid),
     .awaddr             (awaddr),

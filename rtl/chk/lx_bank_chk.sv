@@ -29,12 +29,16 @@ module lx_bank_chk
 );
 
   // Checker reset
-  // The unit's reset flop is random until its first edge, so nothing is
-  // checked before the unit has been seen in reset.
+  // The unit's reset flop starts random, so a single low sample proves
+  // nothing. Checking starts once it has been low at two edges in a row.
+  logic low_seen = 1'b0;
   logic armed = 1'b0;
   logic rst_n;
 
-  always @(posedge clk) if (!unit_rst_n) armed <= 1'b1;
+  always @(posedge clk) begin
+    low_seen <= !unit_rst_n;
+    if (!unit_rst_n && low_seen) armed <= 1'b1;
+  end
 
   assign rst_n = unit_rst_n && armed;
 
