@@ -22,6 +22,7 @@ module tb_bank;
   // ---------------------------------------------------------------------------
   logic clk;
   logic rst_n;
+  logic rst_drive_n;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -34,7 +35,7 @@ module tb_bank;
 
   lx_bank u_dut (
       .clk     (clk),
-      .rst_in_n(rst_n),
+      .rst_in_n(rst_drive_n),
       .cfg     (cfg),
       .seq     (seq),
       .cand    (cand),
@@ -993,6 +994,10 @@ module tb_bank;
     refr.ref_urgent      <= 1'b0;
   endtask
 
+  // The unit registers its reset, so the models run on the same registered
+  // copy and stay in step with the unit
+  always @(posedge clk) rst_n <= rst_drive_n;
+
   always @(posedge clk) begin
     bit seq_acked;
     bit ref_acked;
@@ -1031,15 +1036,19 @@ module tb_bank;
 
   task automatic do_reset(input lx_timing_t t);
     @(negedge clk);
-    rst_n = 1'b0;
+    rst_drive_n = 1'b0;
+
+    // The unit's own reset follows one edge later, on entry and on release,
+    // so every step below is one cycle later than the driven reset
+    @(negedge clk);
     apply_timing(t);
     seq.counters_clear = 1'b0;
     refr.pd_req        = 1'b0;
     refr.sr_req        = 1'b0;
     refr.wake_req      = 1'b0;
-    wait_cycles(3 + $urandom_range(3));
-    rst_n = 1'b1;
-    wait_cycles(2);
+    wait_cycles(2 + $urandom_range(3));
+    rst_drive_n = 1'b1;
+    wait_cycles(3);
     // Power-down exit first, as initialization does
     push_seq(CMD_PDX);
     wait_until_idle_seq();
@@ -1493,7 +1502,11 @@ module tb_bank;
     do_reset(timing_3200());
     traffic_on = 1;
     refresh_on = 0;
-    measure_window(200, 4000);
+
+    // The window opens once the first entries have passed the age cap. They
+    // arrive together and cross it together, and a candidate that moves in
+    // the cycle before a due column command delays it by two cycles.
+    measure_window(2 * AGE_CAP, 4000);
     $display("  %0d column commands, largest gap %0d CK", meas_col_gaps + 1, meas_max_col_gap);
     `FAIL_IF(meas_max_col_gap != 16, $sformatf("row-hit column gap reached %0d CK, not 16",
                                                meas_max_col_gap))
@@ -1552,6 +1565,7 @@ module tb_bank;
     n_ref_acks         = 0;
     n_switch_cases     = 0;
     rst_n              = 1'b0;
+    rst_drive_n        = 1'b0;
     cfg.gcfg           = '0;
     cfg.timing         = timing_a();
     seq.ref_enable     = 1'b1;
