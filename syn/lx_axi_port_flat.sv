@@ -125,7 +125,7 @@ module lx_axi_port_flat
       .ROW_W(ROW_MAX_W)
   ) u_port (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_in_n(rst_n),
       .awid    (awid),
       .awaddr  (awaddr),
       .awlen   (awlen),

@@ -91,13 +91,13 @@ module lx_bank_flat
   assign slot                 = cmd_slots.slot;
 
   lx_bank u_bank (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .seq  (seq),
-      .cand (cand),
-      .refr (refr),
-      .cmd  (cmd_slots)
+      .clk     (clk),
+      .rst_in_n(rst_n),
+      .cfg     (cfg),
+      .seq     (seq),
+      .cand    (cand),
+      .refr    (refr),
+      .cmd     (cmd_slots)
   );
 
 endmodule

@@ -153,7 +153,7 @@ module lx_fsc_flat
 
   lx_fsc u_fsc (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_in_n      (rst_n),
       .cfg           (cfg),
       .seq           (seq),
       .role_i        (role_i),

@@ -107,7 +107,7 @@ module lx_optab_flat
 
   lx_optab u_optab (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_in_n   (rst_n),
       .paddr      (paddr),
       .psel       (psel),
       .penable    (penable),

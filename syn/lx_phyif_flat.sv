@@ -124,7 +124,7 @@ module lx_phyif_flat
 
   lx_phyif u_phyif (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_in_n        (rst_n),
       .cfg             (cfg),
       .seq             (seq),
       .cmd             (cmd),

@@ -72,7 +72,7 @@ module lx_refresh_flat
 
   lx_refresh u_refresh (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_in_n        (rst_n),
       .cfg             (cfg),
       .seq             (seq),
       .refr            (refr),

@@ -85,7 +85,7 @@ module lx_sched_flat
 
   lx_sched u_sched (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_in_n(rst_n),
       .cfg     (cfg),
       .seq     (seq),
       .chunk0  (chunk0),
