@@ -22,10 +22,11 @@ gl-netlist:
 # Outside ci. The netlist runs one short random test at the boot point
 # (3200 MT/s) with refresh, checked by the reference model. Verilator cannot
 # read the library's flop tables, so the platform's plain flop models stand in.
+# The generated code is compiled at -O1 for the same reason as the top build.
 gl-sim: gl-netlist
 	@mkdir -p $(GL_DIR)/sim
-	$(VERILATOR) $(VFLAGS) --timescale 1ps/1ps $(GL_COMB_CELLS) $(GL_CELL_DIR)/dff.v \
-	  $(GL_CELL_DIR)/empty.v -f $(SIM_F) rtl/lx_pkg.sv $(GL_NETLIST) \
+	$(VERILATOR) $(VFLAGS) -MAKEFLAGS OPT_FAST=-O1 --timescale 1ps/1ps $(GL_COMB_CELLS) $(GL_CELL_DIR)/dff.v \
+	  dv/gl/lx_gl_flops.sv $(GL_CELL_DIR)/empty.v -f $(SIM_F) rtl/lx_pkg.sv $(GL_NETLIST) \
 	  -f dv/models/models.f -f dv/tb/tb.f --top-module tb_dmc -Mdir $(GL_DIR)/sim -o Vtb_gl \
 	  > $(GL_DIR)/sim/build.log 2>&1 || { tail -30 $(GL_DIR)/sim/build.log; exit 1; }
 	$(GL_DIR)/sim/Vtb_gl +TEST=$(GL_SIM_TEST) +COUNT=$(GL_SIM_COUNT) \
