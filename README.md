@@ -31,6 +31,7 @@ The features below are in the RTL.
 | `lx_refresh` | Per-bank and all-bank refresh with postpone and pull-in limits and a rate multiplier, idle power-down and self-refresh |
 | `lx_optab` | APB4 registers, four operating-point tables, active set, status and interrupts |
 | `lx_fsc` | Initialization, firmware MR commands, frequency change with leader and follower, aborts and undo |
+| `lx_dmc` | Reset registered at the top and again in each unit, so every reset net stays within one unit. The top register holds the ready, valid, handshake, command and DRAM reset outputs low from the first edge in reset |
 
 ## Use
 
@@ -118,13 +119,14 @@ Each names the make target that measured it.
 | Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 24.8 to 65.5 cycles. The idle slow-down (65.0 and 65.5) misses | `make top-dvfs_overhead` |
 | 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,585 and 29,753 reads, 29,369 and 29,069 writes checked on the two instances, no error | `make top-dvfs_1000` |
 | Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | 3,250 cells, +352.8 ps setup, +7.2 ps hold, 6,795 um, 0 violations | `make pnr PNR_UNITS=lx_refresh_flat` |
-| Cells after hierarchical synthesis of the previous revision | none | 207,555 with 12 `fakeregfile_64x64` macros: scheduler 52,069, bank machines 46,432, tables 31,795, each AXI port about 17,600, PHY interface 15,187, sequencer 3,279, refresh 2,730, top 3,231 | `make synth SYNTH_HIERARCHICAL=1` |
-| Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | -238.7 ps (see the known issues) | `make synth SYNTH_HIERARCHICAL=1` |
+| Cells after synthesis of the whole block | none | 188,785 with 12 `fakeregfile_64x64` macros | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +499.6 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
+| Worst hold slack, fast corner, same netlist | 0 ps or more | -23.6 ps (see the known issues) | `make synth` |
+| Netlist started from X in Icarus, `rst_n` low for two cycles | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported | `make gl-reset` |
 
 The utilization is the share of CK with read or write data on the data bus at
 the PHY pins over a 12,000-cycle window after warm-up. The synthesis figures
-were taken with the timing script of the previous revision, before hold at
-the fast corner was added to `make synth`.
+were taken before placement with an ideal clock.
 
 ## Known issues
 
@@ -143,8 +145,7 @@ without failing it.
 | `power_bursty`, `power_wake`, `power_mr`, `power_change` fail | At the top level the channel does not enter power-down or self-refresh within the tests' windows (for example no power-down after 2,000 idle cycles with PD_IDLE 40, and no self-refresh after 3,100 cycles with SR_IDLE 600). Whether the tests' setup or the design is at fault is not yet known. The refresh unit testbench covers both states |
 | `power_refresh_limits` fails | At the four-times rate the debt reaches 2 under load and 1 in power-down, where the test asks for the postpone limit less eight. The design refreshes early while banks are free, and the test may ask for more than the specification requires |
 | Coverage (`make coverage`) | Built but never run to completion, so the 90 % line and branch figures and the cover points are not shown to be met. It is not in CI. Only the refresh, bank and port unit runs were measured (testbench document, Coverage) |
-| Setup at the slow corner | The hierarchical synthesis of the previous revision misses by 238.7 ps on a path from `s2_arvalid` through the refresh unit's idle detection, the bank unit's issue logic and the sequencer's step logic into its command register, with no flop between the units. It needs a register, for example on the ports' request and busy flags |
-| Layout | Only `lx_refresh` has been laid out. The other units, `make synth` with its fast-corner hold report on this revision, and the gate-level checks have not been run |
-| Reset tree | `rst_n` reaches every flop with no register between, while the layout SDC times it as an input like any other, so the full-size block would not meet it. A registered reset per unit was tried and taken out again, because the bound checkers then fired in the first cycles and the reset tests were not yet passing with it |
+| Hold at the fast corner | The synthesized netlist misses hold by 23.6 ps where a reorder-buffer slot flop drives the read address of its register-file macro directly, against the macro's 50 ps hold time. `make synth` repairs setup only, so the layout flow must add delay on these paths |
+| Layout | Only `lx_refresh` has been laid out. The other units have not been laid out |
 | Port reorder-buffer proof is shallow | `formal-axi_port` is bounded to 12 cycles from reset, which reaches the first few visits only |
 | Scheduler testbench closing line | The scheduler testbench still ends with a pass line only, with no count of its checks |
