@@ -147,5 +147,6 @@ without failing it.
 | Coverage (`make coverage`) | Built but never run to completion, so the 90 % line and branch figures and the cover points are not shown to be met. It is not in CI. Only the refresh, bank and port unit runs were measured (testbench document, Coverage) |
 | Hold at the fast corner | The synthesized netlist misses hold by 23.6 ps where a reorder-buffer slot flop drives the read address of its register-file macro directly, against the macro's 50 ps hold time. `make synth` repairs setup only, so the layout flow must add delay on these paths |
 | Layout | Only `lx_refresh` has been laid out. The other units have not been laid out |
+| Gate-level simulation | `make gl-sim` has not been run to the end on this revision. Verilator converts the netlist and the testbench in about 20 minutes at a peak of 5 GB, and then compiles 258 C++ files, which took longer than the shared build machine allowed |
 | Port reorder-buffer proof is shallow | `formal-axi_port` is bounded to 12 cycles from reset, which reaches the first few visits only |
 | Scheduler testbench closing line | The scheduler testbench still ends with a pass line only, with no count of its checks |
