@@ -6,7 +6,7 @@ module lx_fsc_chk
   import lx_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     input logic [1:0] role_i,
 
@@ -73,6 +73,20 @@ module lx_fsc_chk
     input logic [TIM_W-1:0] t_fc
 );
 
+  // Checker reset
+  // The unit's reset flop starts random, so a single low sample proves
+  // nothing. Checking starts once it has been low at two edges in a row.
+  logic low_seen = 1'b0;
+  logic armed = 1'b0;
+  logic rst_n;
+
+  always @(posedge clk) begin
+    low_seen <= !unit_rst_n;
+    if (!unit_rst_n && low_seen) armed <= 1'b1;
+  end
+
+  assign rst_n = unit_rst_n && armed;
+
   logic is_leader;
   logic is_follower;
   logic drained;
@@ -85,7 +99,7 @@ module lx_fsc_chk
   // Reset
   // ---------------------------------------------------------------------------
   a_reset_outputs :
-  assert property (@(posedge clk) !rst_n |=>
+  assert property (@(posedge clk) !unit_rst_n |=>
       !dvfs_ack_o && !pmic_req_o && !clkc_req_o && !peer_req_o && (peer_cmd_o == PEER_NONE)
       && !peer_park_o && !peer_done_o && !dram_reset_n_o && !cmd_req)
   else $error("handshake output high or DRAM reset released in or just after reset");
@@ -316,7 +330,7 @@ endmodule
 
 bind lx_fsc lx_fsc_chk u_lx_fsc_chk (
     .clk           (clk),
-    .rst_n         (rst_n),
+    .unit_rst_n    (rst_n),
     .role_i        (role_i),
     .dvfs_req      (dvfs_req),
     .dvfs_ack_o    (dvfs_ack_o),

@@ -6,7 +6,7 @@ module lx_optab_chk
   import lx_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     // APB
     input logic [APB_ADDR_W-1:0] paddr,
@@ -42,11 +42,25 @@ module lx_optab_chk
     input logic [APB_DATA_W-1:0] status
 );
 
+  // Checker reset
+  // The unit's reset flop starts random, so a single low sample proves
+  // nothing. Checking starts once it has been low at two edges in a row.
+  logic low_seen = 1'b0;
+  logic armed = 1'b0;
+  logic rst_n;
+
+  always @(posedge clk) begin
+    low_seen <= !unit_rst_n;
+    if (!unit_rst_n && low_seen) armed <= 1'b1;
+  end
+
+  assign rst_n = unit_rst_n && armed;
+
   // ---------------------------------------------------------------------------
   // APB
   // ---------------------------------------------------------------------------
   a_ready_reset :
-  assert property (@(posedge clk) !rst_n |=> !pready)
+  assert property (@(posedge clk) !unit_rst_n |=> !pready)
   else $error("PREADY high in or just after reset");
 
   a_ready_phase :
@@ -144,7 +158,7 @@ endmodule
 
 bind lx_optab lx_optab_chk u_lx_optab_chk (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .unit_rst_n   (rst_n),
     .paddr        (paddr),
     .psel         (psel),
     .penable      (penable),

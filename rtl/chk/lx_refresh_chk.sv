@@ -6,7 +6,7 @@ module lx_refresh_chk
   import lx_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
+    input logic unit_rst_n,
 
     input logic        [LIMIT_W-1:0] postpone,
     input logic        [LIMIT_W-1:0] pullin,
@@ -28,6 +28,20 @@ module lx_refresh_chk
     input logic              wake_req,
     input logic              refresh_issued
 );
+
+  // Checker reset
+  // The unit's reset flop starts random, so a single low sample proves
+  // nothing. Checking starts once it has been low at two edges in a row.
+  logic low_seen = 1'b0;
+  logic armed = 1'b0;
+  logic rst_n;
+
+  always @(posedge clk) begin
+    low_seen <= !unit_rst_n;
+    if (!unit_rst_n && low_seen) armed <= 1'b1;
+  end
+
+  assign rst_n = unit_rst_n && armed;
 
   localparam int LEVEL_W = DEBT_W + 2;
   localparam int CATCHUP_GAP = 8;
@@ -193,7 +207,7 @@ endmodule
 
 bind lx_refresh lx_refresh_chk u_lx_refresh_chk (
     .clk(clk),
-    .rst_n(rst_n),
+    .unit_rst_n(rst_n),
     .postpone(cfg.gcfg.ref_postpone),
     .pullin(cfg.gcfg.ref_pullin),
     .debt(debt_q),

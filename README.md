@@ -31,6 +31,7 @@ The features below are in the RTL.
 | `lx_refresh` | Per-bank and all-bank refresh with postpone and pull-in limits and a rate multiplier, idle power-down and self-refresh |
 | `lx_optab` | APB4 registers, four operating-point tables, active set, status and interrupts |
 | `lx_fsc` | Initialization, firmware MR commands, frequency change with leader and follower, aborts and undo |
+| `lx_dmc` | Reset registered at the top and again in each unit, so every reset net stays within one unit. The top register holds the ready, valid, handshake, command and DRAM reset outputs low from the first edge in reset |
 
 ## Use
 
@@ -50,6 +51,8 @@ The commands below run from the repository root.
 | `make model` | Murphi models of the ordering protocol and the scheduler pipeline (needs `rumur`, not run in CI) |
 | `make synth` | Synthesis of the full-size block with the OpenROAD flow for ASAP7, setup at the slow corner and hold at the fast corner at 400 MHz (not run in CI) |
 | `make pnr` | Layout of each unit with the stock flow from one config and one SDC, then `syn/pnr_check.py` on the reports (not run in CI) |
+| `make gl-sim` | The synthesized netlist with the platform's cell models in Verilator, one short random test at 3200 MT/s with refresh (not run in CI) |
+| `make gl-reset` | The synthesized netlist started from X in Icarus, every control output known after the specification's minimum reset (not run in CI) |
 
 Every unit testbench except the scheduler's closes with one line
 `<unit>: N passed, M failed`, followed by `TEST PASSED` when no check failed
@@ -116,13 +119,14 @@ Each names the make target that measured it.
 | Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 24.8 to 65.5 cycles. The idle slow-down (65.0 and 65.5) misses | `make top-dvfs_overhead` |
 | 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,585 and 29,753 reads, 29,369 and 29,069 writes checked on the two instances, no error | `make top-dvfs_1000` |
 | Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | 3,250 cells, +352.8 ps setup, +7.2 ps hold, 6,795 um, 0 violations | `make pnr PNR_UNITS=lx_refresh_flat` |
-| Cells after hierarchical synthesis of the previous revision | none | 207,555 with 12 `fakeregfile_64x64` macros: scheduler 52,069, bank machines 46,432, tables 31,795, each AXI port about 17,600, PHY interface 15,187, sequencer 3,279, refresh 2,730, top 3,231 | `make synth SYNTH_HIERARCHICAL=1` |
-| Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | -238.7 ps (see the known issues) | `make synth SYNTH_HIERARCHICAL=1` |
+| Cells after synthesis of the whole block | none | 188,785 with 12 `fakeregfile_64x64` macros | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +499.6 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
+| Worst hold slack, fast corner, same netlist | 0 ps or more | -23.6 ps (see the known issues) | `make synth` |
+| Netlist started from X in Icarus, `rst_n` low for two cycles | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported | `make gl-reset` |
 
 The utilization is the share of CK with read or write data on the data bus at
 the PHY pins over a 12,000-cycle window after warm-up. The synthesis figures
-were taken with the timing script of the previous revision, before hold at
-the fast corner was added to `make synth`.
+were taken before placement with an ideal clock.
 
 ## Known issues
 
@@ -142,8 +146,8 @@ without failing it.
 | `power_change` fails | The test counts the power-down or self-refresh entry that it waited for before the request as an entry during the change. The power-step recorder, the cycle counter and the test thread run on the same clock edge, so that entry can be stamped one cycle after the request. The channel trace shows one wake and one SRE between the request and the acknowledge |
 | `power_refresh_limits` fails | With POSTPONE 16 the test asks for a debt of 8 at every rate. The design reaches the levels of the specification (section 6.1) at every rate, for example 2 under load and 1 in power-down at x4, where the margin is 14 units. The margin grows to 19 units at 400 MT/s and x4, because it counts a change's self-refresh exit and divides by a power of two not above the interval, so little postponement is left at x4 unless POSTPONE is raised |
 | Coverage (`make coverage`) | Built but never run to completion, so the 90 % line and branch figures and the cover points are not shown to be met. It is not in CI. Only the refresh, bank and port unit runs were measured (testbench document, Coverage) |
-| Setup at the slow corner | The hierarchical synthesis of the previous revision missed by 238.7 ps on a path from `s2_arvalid` through the refresh unit's idle detection, the bank unit's issue logic and the sequencer's step logic into its command register. The refresh unit's power-down and self-refresh requests are now registered, which cuts that path, but the synthesis has not been rerun on this revision |
-| Layout | Only `lx_refresh` has been laid out. The other units, `make synth` with its fast-corner hold report on this revision, and the gate-level checks have not been run |
-| Reset tree | `rst_n` reaches every flop with no register between, while the layout SDC times it as an input like any other, so the full-size block would not meet it. A registered reset per unit was tried and taken out again, because the bound checkers then fired in the first cycles and the reset tests were not yet passing with it |
+| Hold at the fast corner | The synthesized netlist misses hold by 23.6 ps where a reorder-buffer slot flop drives the read address of its register-file macro directly, against the macro's 50 ps hold time. `make synth` repairs setup only, so the layout flow must add delay on these paths |
+| Layout | Only `lx_refresh` has been laid out. The other units have not been laid out |
+| Gate-level simulation | `make gl-sim` has not been run to the end on this revision. Verilator converts the netlist and the testbench in about 20 minutes at a peak of 5 GB, and then compiles 258 C++ files, which took longer than the shared build machine allowed |
 | Port reorder-buffer proof is shallow | `formal-axi_port` is bounded to 12 cycles from reset, which reaches the first few visits only |
 | Scheduler testbench closing line | The scheduler testbench still ends with a pass line only, with no count of its checks |
