@@ -36,6 +36,7 @@ connects by name. The ports are listed below.
    Port                    Dir  Meaning
    ======================  ===  =====================================================
    ``clk``                 in   Controller clock, the same net as the controller's
+   ``rst_n``               in   Controller reset, used only by the delay-code port
    ``phy_cmd*``            in   Command slots
    ``phy_wrdata*``         in   Write data, enable and mask
    ``phy_rddata*``         out  Read data and valid
@@ -151,6 +152,12 @@ is first seen high, drawn at random, and the range is set with
 request waits, or a request withdrawn before its acknowledge, is a violation.
 The sample taken in the acknowledge cycle is ignored, so the next request is
 taken from the cycle after.
+
+A reset of the controller may withdraw a request at any point, because every
+unit returns to its reset state. A request that falls while ``rst_n`` is low,
+or at the first sample after ``rst_n`` was low, is therefore dropped without a
+violation, and the model prints a note and counts it in ``dly_withdrawn``. No
+request is taken while ``rst_n`` is low.
 
 Read data, MRR data included, is inverted whenever the eight loaded codes differ
 from the running point's codes.

@@ -10,6 +10,7 @@ module lx_chan_model
     parameter int    ROW_W = ROW_MAX_W
 ) (
     input  logic                                           clk,
+    input  logic                                           rst_n,
     input  logic        [NUM_PHASES-1:0][             3:0] phy_cmd,
     input  logic        [NUM_PHASES-1:0][      BANK_W-1:0] phy_cmd_bank,
     input  logic        [NUM_PHASES-1:0][   ROW_MAX_W-1:0] phy_cmd_addr,
@@ -1118,6 +1119,8 @@ module lx_chan_model
   } dly_state_e;
 
   dly_state_e                 dly_state;
+  logic                       dly_rst_prev;
+  int                         dly_withdrawn;
   int                         dly_count;
   logic                       dly_we_held;
   logic       [DLY_IDX_W-1:0] dly_idx_held;
@@ -1136,11 +1139,18 @@ module lx_chan_model
 
   // The request is still high in the acknowledge cycle, so that sample is
   // skipped and the next request starts from the sample after it.
+  //
+  // The controller's reset may withdraw a request at any point. A drop seen
+  // while rst_n is low, or at the sample after the one where it was low, is
+  // abandoned without a report, and no request starts while rst_n is low.
   function automatic void step_dly();
+    bit in_controller_reset;
+    in_controller_reset = (rst_n !== 1'b1) || (dly_rst_prev !== 1'b1);
+    dly_rst_prev = rst_n;
     case (dly_state)
       DLY_IDLE: begin
         phy_dly_ack <= 1'b0;
-        if (phy_dly_req === 1'b1) begin
+        if (phy_dly_req === 1'b1 && rst_n === 1'b1) begin
           dly_we_held    = phy_dly_we;
           dly_idx_held   = phy_dly_idx;
           dly_wdata_held = phy_dly_wdata;
@@ -1151,7 +1161,12 @@ module lx_chan_model
       end
       DLY_WAIT: begin
         if (phy_dly_req !== 1'b1) begin
-          report("phy_dly_req dropped before phy_dly_ack");
+          if (in_controller_reset) begin
+            dly_withdrawn++;
+            $display("%0t %s: delay-code request withdrawn by reset", $realtime, NAME);
+          end else begin
+            report("phy_dly_req dropped before phy_dly_ack");
+          end
           dly_state = DLY_IDLE;
         end else begin
           if (phy_dly_we !== dly_we_held || phy_dly_idx !== dly_idx_held ||
@@ -1192,6 +1207,8 @@ module lx_chan_model
     in_reset          = 1'b1;
     first_after_reset = 1'b0;
     dly_state         = DLY_IDLE;
+    dly_rst_prev      = 1'b0;
+    dly_withdrawn     = 0;
     last_cmd_stamp    = never();
     for (int i = 0; i < CODE_COUNT; i++) cmd_count[i] = 0;
     clear_power_counts();

@@ -318,6 +318,7 @@ module tb_dmc;
         .NAME(inst == LEADER ? "chan0" : "chan1")
     ) u_chan (
         .clk             (clk),
+        .rst_n           (rst_n),
         .phy_cmd         (phy_cmd[inst]),
         .phy_cmd_bank    (phy_cmd_bank[inst]),
         .phy_cmd_addr    (phy_cmd_addr[inst]),

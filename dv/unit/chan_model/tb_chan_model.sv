@@ -15,6 +15,7 @@ module tb_chan_model;
   int                                             phy_rl = tim_reg(POINT, TIX_PHY_RL);
 
   logic                                           clk;
+  logic                                           rst_n;
   logic        [NUM_PHASES-1:0][             3:0] phy_cmd;
   logic        [NUM_PHASES-1:0][      BANK_W-1:0] phy_cmd_bank;
   logic        [NUM_PHASES-1:0][   ROW_MAX_W-1:0] phy_cmd_addr;
@@ -55,6 +56,7 @@ module tb_chan_model;
 
   lx_chan_model u_chan (
       .clk             (clk),
+      .rst_n           (rst_n),
       .phy_cmd         (phy_cmd),
       .phy_cmd_bank    (phy_cmd_bank),
       .phy_cmd_addr    (phy_cmd_addr),
@@ -192,6 +194,21 @@ module tb_chan_model;
     step();
   endtask
 
+  // Raises a request, then drops it before its acknowledge, with or without a
+  // one-cycle controller reset in the cycle before the drop
+  task automatic dly_withdraw(bit with_reset);
+    phy_dly_req   <= 1'b1;
+    phy_dly_we    <= 1'b0;
+    phy_dly_idx   <= DLY_IDX_W'(1);
+    phy_dly_wdata <= '0;
+    step();
+    if (with_reset) rst_n <= 1'b0;
+    step();
+    rst_n       <= 1'b1;
+    phy_dly_req <= 1'b0;
+    idle(6);
+  endtask
+
   // Expects the BL16 burst of a RD issued in slot p of cycle issued
   function automatic void expect_burst(int issued, int p, logic [15:0] base, bit inverted);
     int                      first;
@@ -219,6 +236,7 @@ module tb_chan_model;
 
     clear_slots();
     clkc_req         = 1'b0;
+    rst_n            = 1'b0;
     phy_dram_reset_n = 1'b0;
     phy_dly_req      = 1'b0;
     phy_dly_we       = 1'b0;
@@ -230,6 +248,7 @@ module tb_chan_model;
 
     // Reset, PDX and set point 0
     idle(8);
+    rst_n            <= 1'b1;
     phy_dram_reset_n <= 1'b1;
     idle(4);
     put(0, CMD_PDX);
@@ -289,6 +308,24 @@ module tb_chan_model;
     idle(20);
     `FAIL_IF(model_errors != errors_before + 1, $sformatf(
              "short tRCD gave %0d model errors, expected 1", model_errors - errors_before))
+
+    // Delay-code request withdrawn
+    u_chan.set_dly_delay(4, 4);
+    errors_before = model_errors;
+    dly_withdraw(1'b0);
+    `FAIL_IF(model_errors != errors_before + 1, $sformatf(
+             "request dropped without reset gave %0d model errors, expected 1",
+             model_errors - errors_before))
+    errors_before = model_errors;
+    dly_withdraw(1'b1);
+    `FAIL_IF(model_errors != errors_before, $sformatf(
+             "request withdrawn by reset gave %0d model errors, expected 0",
+             model_errors - errors_before))
+    `FAIL_IF(u_chan.dly_withdrawn != 1, $sformatf(
+             "%0d requests counted as withdrawn by reset, expected 1", u_chan.dly_withdrawn))
+    u_chan.set_dly_delay(1, 3);
+    dly_access(1'b0, 5, 8'h00, code);
+    `FAIL_IF(code !== DLY_CODE[POINT][5], $sformatf("delay code 5 read 0x%02h after reset", code))
 
     // Result
     `FAIL_IF(clkc_errors != 0, $sformatf("clock model reported %0d errors", clkc_errors))
