@@ -519,7 +519,7 @@ endtask
 localparam int PWR_LIMIT_MARGIN = 8;
 
 task automatic test_power_refresh_limits();
-  lx_traffic gen = new();
+  lx_traffic gen = limit_traffic();
   int        rates       [5] = '{RATE_QUARTER, RATE_HALF, RATE_ONE, RATE_TWO, RATE_FOUR};
   int        interval;
   int        span;
@@ -527,10 +527,7 @@ task automatic test_power_refresh_limits();
   int        pd_max;
   int        idle_min;
   longint    from;
-  gen.block_64   = 1'b1;
-  gen.row_count  = 64;
-  gen.beyond_pct = 0;
-  gen.lock_pct   = 0;
+  gen.lock_pct = 0;
   foreach (rates[r]) begin
     fws[LEADER].ref_rate     = rates[r];
     fws[LEADER].ref_postpone = PWR_POSTPONE;
@@ -547,19 +544,23 @@ task automatic test_power_refresh_limits();
     idle_min = chan_debt_min(LEADER);
 
     // Postponement under load on every bank
+    // Urgent ports with row misses on every bank keep refresh from finding a
+    // free bank, as in dvfs_refresh_limit, so only urgent refresh is issued.
     chan_clear_extremes(LEADER);
-    stream_stop = 1'b0;
+    stream_stop    = 1'b0;
+    urgent[LEADER] = '1;
     fork
-      mixed_stream(LEADER, 0, gen, 16);
-      mixed_stream(LEADER, 1, gen, 16);
-      mixed_stream(LEADER, 2, gen, 16);
+      mixed_stream(LEADER, 0, gen, 24);
+      mixed_stream(LEADER, 1, gen, 24);
+      mixed_stream(LEADER, 2, gen, 24);
       begin
         wait_cycles(span);
         stream_stop = 1'b1;
       end
     join
     wait_idle(2'b01);
-    load_max = chan_debt_max(LEADER);
+    urgent[LEADER] = '0;
+    load_max       = chan_debt_max(LEADER);
 
     // Postponement in power-down
     set_power_regs(LEADER, PWR_PD_IDLE, 1'b0, 0);
