@@ -1146,7 +1146,7 @@ module lx_chan_model
   function automatic void step_dly();
     bit in_controller_reset;
     in_controller_reset = (rst_n !== 1'b1) || (dly_rst_prev !== 1'b1);
-    dly_rst_prev = rst_n;
+    dly_rst_prev        = rst_n;
     case (dly_state)
       DLY_IDLE: begin
         phy_dly_ack <= 1'b0;

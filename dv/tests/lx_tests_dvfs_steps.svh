@@ -600,8 +600,30 @@ function automatic fstate_e follower_state(longint start_ps, longint abort_ps, l
   return state;
 endfunction
 
-task automatic follower_abort_case(int to_drain, bit loaded, output fstate_e state);
+// Releases the follower's held write data, so that its drain ends at once
+function automatic void release_follower_data();
+  for (int port = 0; port < NUM_PORTS; port++) masters[FOLLOWER][port].w_idle_pct = 0;
+endfunction
+
+// First follower command of a kind at or after a time, -1 when there is none
+function automatic longint follower_command_ps(lx_cmd_e cmd, longint from_ps);
+  foreach (trace[FOLLOWER][i])
+  if (trace[FOLLOWER][i].time_ps >= from_ps && trace[FOLLOWER][i].cmd == cmd)
+    return trace[FOLLOWER][i].time_ps;
+  return -1;
+endfunction
+
+function automatic string cycles_after(longint time_ps, longint start_ps);
+  if (time_ps < 0) return "none";
+  return $sformatf("%0.2f", real'(time_ps - start_ps) / real'(CLK_PERIOD_PS[0]));
+endfunction
+
+// With follower_hold at zero or more, the follower holds the write data of one
+// accepted AW per port until follower_hold cycles after peer_req rises.
+task automatic follower_abort_case(int to_drain, bit loaded, output fstate_e state,
+                                   input int follower_hold = -1);
   longint        start_ps = -1;
+  longint        start_cycle = -1;
   longint        abort_ps = -1;
   longint        park_ps = -1;
   int            sp_writes = 0;
@@ -612,6 +634,7 @@ task automatic follower_abort_case(int to_drain, bit loaded, output fstate_e sta
 
   reg_write(LEADER, REG_TO_DRAIN, 32'(to_drain));
   hold_write_data(LEADER, 1'b1);
+  if (follower_hold >= 0) hold_write_data(FOLLOWER, 1'b1);
   fsp_before    = chan_fsp_op[FOLLOWER];
   errors_before = chan_errors_of(FOLLOWER);
   trace[FOLLOWER].delete();
@@ -620,13 +643,19 @@ task automatic follower_abort_case(int to_drain, bit loaded, output fstate_e sta
     expect_change(LEADER, 1, DVFS_ABORTED, CAUSE_DRAIN_TIMEOUT);
     while (dvfs_ack[LEADER] !== 1'b1) begin
       @(posedge clk);
-      if (start_ps < 0 && peer_req[LEADER] === 1'b1) start_ps = lx_now();
+      if (start_ps < 0 && peer_req[LEADER] === 1'b1) begin
+        start_ps    = lx_now();
+        start_cycle = cycle;
+      end
+      if (follower_hold >= 0 && start_cycle >= 0 && cycle - start_cycle == follower_hold)
+        release_follower_data();
       if (abort_ps < 0 && start_ps >= 0 && (peer_req[LEADER] !== 1'b1 || peer_cmd[LEADER] == 2'd2))
         abort_ps = lx_now();
       if (park_ps < 0 && peer_park[FOLLOWER] === 1'b1) park_ps = lx_now();
     end
   join
   hold_write_data(LEADER, 1'b0);
+  if (follower_hold >= 0) hold_write_data(FOLLOWER, 1'b0);
   wait_idle(2'b11);
   wait_cycles(100);
   trace_on[FOLLOWER] = 1'b0;
@@ -644,7 +673,15 @@ task automatic follower_abort_case(int to_drain, bit loaded, output fstate_e sta
   state = follower_state(start_ps, abort_ps, park_ps);
   what  = $sformatf("leader abort at drain timeout %0d, follower %s", to_drain, state.name());
   fstate_seen[state]++;
-  lx_cover($sformatf("follower_abort_%s%s", state.name(), loaded ? "_loaded" : ""));
+  lx_cover($sformatf(
+           "follower_abort_%s%s", state.name(), loaded ? "_loaded" : (follower_hold >= 0 ? "_held" : "")
+           ));
+  $display(
+      "dvfs_park_abort: drain timeout %0d, follower hold %0d: cycles after peer_req abort %s, follower SRE %s, PDE %s, park %s, %s",
+      to_drain, follower_hold, cycles_after(abort_ps, start_ps),
+      cycles_after(follower_command_ps(CMD_SRE, start_ps), start_ps),
+      cycles_after(follower_command_ps(CMD_PDE, start_ps), start_ps),
+      cycles_after(park_ps, start_ps), state.name());
 
   // The descriptor is rewritten only when pre-staging had begun. A pre-stage
   // write selects the inactive set for writing, and a write-back selects the
@@ -697,6 +734,8 @@ task automatic test_dvfs_park_abort();
   fstate_e   state;
   lx_traffic heavy = new();
   longint    stalls_before;
+  int        parked_at = 0;
+  int        hold;
   start_pair(4000, 20000, 20000);
   error_limit = 400;
 
@@ -704,7 +743,25 @@ task automatic test_dvfs_park_abort();
   for (int to_drain = 1; to_drain < 200; to_drain++) begin
     follower_abort_case(to_drain, 1'b0, state);
     write_read_back(2'b10, 40 + to_drain % 8);
+    parked_at = to_drain;
     if (state == FSTATE_PARKED) break;
+  end
+
+  // Follower drain swept against a fixed abort
+  // The timeout sweep steps over the short stretch from the follower's SRE to
+  // its park. Holding the follower's own write data moves its whole sequence
+  // one cycle a case against the abort instead. Coarse steps find the last
+  // park before the abort, and fine steps run on from there into the drain.
+  hold = 0;
+  do begin
+    follower_abort_case(parked_at + 80, 1'b0, state, hold);
+    write_read_back(2'b10, 40 + hold % 8);
+    hold += 8;
+  end while (state == FSTATE_PARKED && hold < 400);
+  for (hold = (hold > 16) ? hold - 16 : 0; hold < 400; hold++) begin
+    follower_abort_case(parked_at + 80, 1'b0, state, hold);
+    write_read_back(2'b10, 40 + hold % 8);
+    if (state == FSTATE_DRAIN) break;
   end
 
   // Both instances loaded, the follower's queue full at the abort

@@ -451,7 +451,8 @@ endtask
 // ---------------------------------------------------------------------------
 // Between the request and the acknowledge the channel wakes once and enters
 // self-refresh once, to park. Any other entry is an idle entry during the
-// change.
+// change. Entries are counted from the wake, because the power log may stamp
+// the idle entry that the test waited for one cycle after the request.
 task automatic change_in_sleep(int target, string what);
   lx_pwr_e state_before;
   longint  request_cycle;
@@ -471,8 +472,8 @@ task automatic change_in_sleep(int target, string what);
     end
   join
   woke       = first_step(LEADER, PWR_ACTIVE, request_cycle);
-  pd_entries = idle_entries(LEADER, PWR_PD, request_cycle, ack_cycle);
-  sr_entries = idle_entries(LEADER, PWR_SR, request_cycle, ack_cycle);
+  pd_entries = idle_entries(LEADER, PWR_PD, woke, ack_cycle);
+  sr_entries = idle_entries(LEADER, PWR_SR, woke, ack_cycle);
   if (woke < 0) lx_error($sformatf("%s: channel never woke", what));
   if (pd_entries != 0 || sr_entries != 1)
     lx_error($sformatf(
