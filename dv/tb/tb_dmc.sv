@@ -435,13 +435,17 @@ module tb_dmc;
   endfunction
 
   // The outputs seen at an edge were set at the edge before, so they are
-  // checked when rst_n was low at that earlier edge.
+  // checked when rst_n was low at that earlier edge, and once more for the
+  // first cycle after it rises.
+  logic rst_sampled_before = 1'b1;
+
   always @(posedge clk) begin
-    if (env_ready && rst_sampled === 1'b0) begin
+    if (env_ready && (rst_sampled === 1'b0 || rst_sampled_before === 1'b0)) begin
       check_reset_outputs(LEADER);
       check_reset_outputs(FOLLOWER);
     end
-    rst_sampled <= rst_n;
+    rst_sampled_before <= rst_sampled;
+    rst_sampled        <= rst_n;
   end
 
   // ---------------------------------------------------------------------------

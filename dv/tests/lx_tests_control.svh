@@ -163,6 +163,7 @@ task automatic test_reset();
   lx_traffic        gen = new();
   lx_axi_txn        txn;
   bit        [31:0] data;
+  int               presented;
   start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
   set_backpressure(LEADER, 80, 10);
   gen.row_count   = 8;
@@ -179,7 +180,26 @@ task automatic test_reset();
     join_none
     wait_cycles(1500 + 700 * round);
     stream_stop = 1'b1;
-    reset_dut(8 + 5 * round);
+
+    // Addresses are presented from the middle of reset, so they stand in the
+    // first cycle after reset and wait there until INIT_DONE.
+    fork
+      reset_dut(8 + 5 * round);
+      begin
+        wait_cycles(3);
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          masters[LEADER][port].enabled = 1'b1;
+          masters[LEADER][port].push(gen.make(port != 1));
+          masters[LEADER][port].push(gen.make(port == 1));
+        end
+      end
+    join
+    presented = 0;
+    for (int port = 0; port < NUM_PORTS; port++)
+    if (axi_vif[LEADER][port].awvalid === 1'b1 || axi_vif[LEADER][port].arvalid === 1'b1)
+      presented++;
+    if (presented == 0) lx_error("no address presented in the first cycle after reset");
+    else lx_cover("address_first_cycle_after_reset", presented);
 
     // APB access in the first cycle after reset
     apbs[LEADER].read(REG_ID, data, 1'b0, 1'b1);
@@ -187,14 +207,6 @@ task automatic test_reset();
     apbs[LEADER].read(REG_STATE, data);
     if (data[0] || data[10])
       lx_error($sformatf("STATE %08h after reset, initialization not expected", data));
-
-    // Addresses wait at the ports from before INIT, so one is presented in
-    // the first cycle after INIT_DONE.
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      masters[LEADER][port].enabled = 1'b1;
-      masters[LEADER][port].push(gen.make(port != 1));
-      masters[LEADER][port].push(gen.make(port == 1));
-    end
     bring_up(2'b01, 0);
 
     // APB read data may lag the state by a cycle, so an address accepted at
