@@ -177,6 +177,50 @@ package lx_tb_points_pkg;
     endcase
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Refresh levels
+  // ---------------------------------------------------------------------------
+  // Refresh interval in controller cycles for a REFCTL.RATE code
+  function automatic int refresh_interval(int point, int rate);
+    int shift;
+    shift = (rate >= int'(RATE_FOUR)) ? 5 : rate + 1;
+    return tim_reg(point, TIX_REFI) >> shift;
+  endfunction
+
+  // Urgency margin M in units, from the longest command sequence that can
+  // stand before an urgent refresh
+  function automatic int refresh_margin(int point, int rate);
+    int refresh_ck;
+    int sequence_ck;
+    int lead;
+    int power;
+    refresh_ck = tim_reg(point, TIX_RFC_AB);
+    if (tim_reg(point, TIX_RFC_PB) > refresh_ck) refresh_ck = tim_reg(point, TIX_RFC_PB);
+    if (tim_reg(point, TIX_PBR2PBR) > refresh_ck) refresh_ck = tim_reg(point, TIX_PBR2PBR);
+    sequence_ck = refresh_ck + tim_reg(point, TIX_RAS) + tim_reg(point, TIX_RP_AB) +
+        tim_reg(point, TIX_WL) + tim_reg(point, TIX_WR) + tim_reg(point, TIX_CKE) +
+        tim_reg(point, TIX_XP) + tim_reg(point, TIX_XSR) + tim_reg(point, TIX_FC) +
+        tim_reg(point, TIX_MRW) + tim_reg(point, TIX_MRR);
+    lead  = (sequence_ck + 67) / 4;
+    power = 1;
+    while (power * 2 <= refresh_interval(point, rate)) power *= 2;
+    return (lead / power + 2 > 127) ? 127 : lead / power + 2;
+  endfunction
+
+  // Debt at which refresh turns urgent, per-bank mode
+  function automatic int urgent_level(int point, int rate, int postpone, int pullin);
+    int level;
+    level = postpone - refresh_margin(point, rate);
+    return (level > 1 - pullin) ? level : 1 - pullin;
+  endfunction
+
+  // Debt at which a refresh is due in power-down, per-bank mode
+  function automatic int due_level(int point, int rate, int postpone, int pullin);
+    int level;
+    level = postpone - refresh_margin(point, rate) - 1;
+    return (level > 1 - pullin) ? level : 1 - pullin;
+  endfunction
+
   function automatic lx_timing_t point_timing(int point);
     lx_timing_t t;
     t.t_rcd     = TIM_W'(tim_reg(point, TIX_RCD));

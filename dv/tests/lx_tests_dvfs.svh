@@ -306,10 +306,11 @@ endtask
 // dvfs_refresh_limit
 // ---------------------------------------------------------------------------
 // Row misses on every bank from three urgent ports keep refresh postponed,
-// so the debt climbs to the level where refresh turns urgent. A change is
-// requested there from every point, at the default rate and at four times it.
+// so the debt climbs to the level where refresh turns urgent, the highest it
+// reaches under load. A change is requested there from every point, at the
+// default rate and at four times it.
 localparam int LIMIT_POSTPONE = 32;
-localparam int LIMIT_MARGIN = 2;
+localparam int LIMIT_PULLIN = 64;
 
 function automatic lx_traffic limit_traffic();
   lx_traffic gen = new();
@@ -321,20 +322,22 @@ function automatic lx_traffic limit_traffic();
   return gen;
 endfunction
 
-task automatic wait_debt_limit(int inst, int from_point, output bit reached);
+// The channel's debt may lag the controller's by one unit
+task automatic wait_debt_limit(int inst, int from_point, int rate, output bit reached);
   longint begin_cycle = cycle;
   int     peak = -1000;
+  int     level = urgent_level(from_point, rate, LIMIT_POSTPONE, LIMIT_PULLIN);
   reached = 1'b0;
-  while (chan_debt[inst] < LIMIT_POSTPONE - LIMIT_MARGIN) begin
+  while (chan_debt[inst] < level - DEBT_SLACK) begin
     if (chan_debt[inst] > peak) peak = chan_debt[inst];
     @(posedge clk);
     if (cycle - begin_cycle > 60000) begin
       lx_error($sformatf(
-               "i%0d refresh debt reached %0d at point %0d, a change at %0d or more was wanted",
+               "i%0d refresh debt reached %0d at point %0d, a change at the urgent level %0d was wanted",
                inst,
                peak,
                from_point,
-               LIMIT_POSTPONE - LIMIT_MARGIN
+               level
                ));
       return;
     end
@@ -342,11 +345,11 @@ task automatic wait_debt_limit(int inst, int from_point, output bit reached);
   reached = 1'b1;
 endtask
 
-task automatic change_at_limit(int from_point, int target, string rate_name);
+task automatic change_at_limit(int from_point, int target, int rate, string rate_name);
   bit     reached;
   int     request_debt [NUM_INST];
   longint refab_before;
-  wait_debt_limit(LEADER, from_point, reached);
+  wait_debt_limit(LEADER, from_point, rate, reached);
   if (!reached) return;
   for (int inst = 0; inst < NUM_INST; inst++) begin
     request_debt[inst] = chan_debt[inst];
@@ -356,8 +359,9 @@ task automatic change_at_limit(int from_point, int target, string rate_name);
   expect_change(LEADER, target, DVFS_DONE, CAUSE_NONE);
   check_point(2'b11, target, $sformatf("change from point %0d at the postpone limit", from_point));
   $display(
-      "dvfs_refresh_limit: rate %s point %0d->%0d, debt at request %0d and %0d, at SRE %p and %p, %0d REFAB",
-      rate_name, from_point, target, request_debt[LEADER], request_debt[FOLLOWER],
+      "dvfs_refresh_limit: rate %s point %0d->%0d, urgent level %0d, debt at request %0d and %0d, at SRE %p and %p, %0d REFAB",
+      rate_name, from_point, target, urgent_level(from_point, rate, LIMIT_POSTPONE, LIMIT_PULLIN),
+      request_debt[LEADER], request_debt[FOLLOWER],
       sre_debt[LEADER], sre_debt[FOLLOWER], cmd_count[LEADER][CMD_REFAB] - refab_before);
   lx_cover($sformatf("refresh_limit_change_rate%s_point%0d", rate_name, from_point));
   for (int inst = 0; inst < NUM_INST; inst++) begin
@@ -379,6 +383,7 @@ task automatic limit_round(int rate, string rate_name);
   for (int inst = 0; inst < NUM_INST; inst++) begin
     fws[inst].ref_rate     = rate;
     fws[inst].ref_postpone = LIMIT_POSTPONE;
+    fws[inst].ref_pullin   = LIMIT_PULLIN;
   end
   start_pair();
   set_backpressure(LEADER, 100, 0);
@@ -387,7 +392,7 @@ task automatic limit_round(int rate, string rate_name);
   urgent[FOLLOWER] = '1;
   background(2'b11, limit_traffic(), 24);
   for (int step = 0; step < NUM_POINTS; step++) begin
-    change_at_limit(point, (point + 1) % NUM_POINTS, rate_name);
+    change_at_limit(point, (point + 1) % NUM_POINTS, rate, rate_name);
     point = (point + 1) % NUM_POINTS;
   end
   stop_background(2'b11);

@@ -514,10 +514,10 @@ endtask
 // ---------------------------------------------------------------------------
 // power_refresh_limits: postpone and pull-in limits at every rate
 // ---------------------------------------------------------------------------
-// Urgent refresh starts a few units below POSTPONE, and the change sequence
-// settles for POSTPONE - 8, so a debt within 8 units of POSTPONE counts as
-// postponed to the limit.
-localparam int PWR_LIMIT_MARGIN = 8;
+// Under load on every bank the debt climbs to the urgent level, and in
+// power-down to the due level, so either counts as postponed to the limit.
+// Both levels sit the urgency margin below POSTPONE and depend on the rate.
+localparam int PWR_SPAN_UNITS = 32;
 
 task automatic test_power_refresh_limits();
   lx_traffic gen = limit_traffic();
@@ -527,6 +527,8 @@ task automatic test_power_refresh_limits();
   int        load_max;
   int        pd_max;
   int        idle_min;
+  int        urgent_debt;
+  int        due_debt;
   longint    from;
   gen.lock_pct = 0;
   foreach (rates[r]) begin
@@ -535,8 +537,10 @@ task automatic test_power_refresh_limits();
     fws[LEADER].ref_pullin   = PWR_PULLIN;
     start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
     set_backpressure(LEADER, 100, 0);
-    interval = refresh_interval_clk(rates[r]);
-    span     = (PWR_POSTPONE + PWR_PULLIN + PWR_LIMIT_MARGIN) * interval;
+    interval    = refresh_interval_clk(rates[r]);
+    span        = PWR_SPAN_UNITS * interval;
+    urgent_debt = urgent_level(0, rates[r], PWR_POSTPONE, PWR_PULLIN);
+    due_debt    = due_level(0, rates[r], PWR_POSTPONE, PWR_PULLIN);
     if (span < 6000) span = 6000;
 
     // Pull-in while idle, power-down off
@@ -573,8 +577,8 @@ task automatic test_power_refresh_limits();
     set_power_regs(LEADER, 0, 1'b0, 0);
 
     $display(
-        "power_refresh_limits rate %0d: interval %0d cycles, lowest idle debt %0d, highest under load %0d, in power-down %0d, limits -%0d and %0d",
-        rates[r], interval, idle_min, load_max, pd_max, PWR_PULLIN, PWR_POSTPONE);
+        "power_refresh_limits rate %0d: interval %0d cycles, lowest idle debt %0d, highest under load %0d (urgent level %0d), in power-down %0d (due level %0d), limits -%0d and %0d",
+        rates[r], interval, idle_min, load_max, urgent_debt, pd_max, due_debt, PWR_PULLIN, PWR_POSTPONE);
     if (idle_min > -PWR_PULLIN + DEBT_SLACK)
       lx_error($sformatf(
                "rate %0d: idle debt only reached %0d, pull-in limit -%0d",
@@ -583,14 +587,16 @@ task automatic test_power_refresh_limits();
                PWR_PULLIN
                ));
     else lx_cover($sformatf("pullin_limit_rate%0d", rates[r]));
-    if ((load_max > pd_max ? load_max : pd_max) < PWR_POSTPONE - PWR_LIMIT_MARGIN)
+    if (load_max < urgent_debt - DEBT_SLACK && pd_max < due_debt - DEBT_SLACK)
       lx_error($sformatf(
-               "rate %0d: debt only reached %0d under load and %0d in power-down, postpone limit %0d",
+               "rate %0d: debt only reached %0d under load (urgent level %0d) and %0d in power-down (due level %0d)",
                rates[r],
                load_max,
+               urgent_debt,
                pd_max,
-               PWR_POSTPONE
+               due_debt
                ));
     else lx_cover($sformatf("postpone_limit_rate%0d", rates[r]));
+    if (load_max >= urgent_debt - DEBT_SLACK) lx_cover($sformatf("postpone_load_rate%0d", rates[r]));
   end
 endtask
