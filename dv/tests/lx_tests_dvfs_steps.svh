@@ -597,6 +597,13 @@ function automatic fstate_e follower_state(longint start_ps, longint abort_ps, l
       default:   ;
     endcase
   end
+
+  // A pending SRE is withdrawn on an abort, so an SRE that shows only after
+  // the abort was already in progress, and the abort came in the parking step.
+  if (state != FSTATE_PARKING)
+    foreach (trace[FOLLOWER][i])
+    if (trace[FOLLOWER][i].time_ps >= abort_ps && trace[FOLLOWER][i].cmd == CMD_SRE)
+      return FSTATE_PARKING;
   return state;
 endfunction
 
@@ -748,20 +755,14 @@ task automatic test_dvfs_park_abort();
   end
 
   // Follower drain swept against a fixed abort
-  // The timeout sweep steps over the short stretch from the follower's SRE to
-  // its park. Holding the follower's own write data moves its whole sequence
-  // one cycle a case against the abort instead. Coarse steps find the last
-  // park before the abort, and fine steps run on from there into the drain.
-  hold = 0;
-  do begin
+  // The stretch from the follower's SRE to its park lasts about one cycle,
+  // and a refresh in flight at the start moves the follower's sequence by
+  // tens of cycles from case to case. Holding the follower's own write data
+  // for a swept time gives many more tries at that stretch.
+  for (hold = 0; hold < 160; hold++) begin
     follower_abort_case(parked_at + 80, 1'b0, state, hold);
     write_read_back(2'b10, 40 + hold % 8);
-    hold += 8;
-  end while (state == FSTATE_PARKED && hold < 400);
-  for (hold = (hold > 16) ? hold - 16 : 0; hold < 400; hold++) begin
-    follower_abort_case(parked_at + 80, 1'b0, state, hold);
-    write_read_back(2'b10, 40 + hold % 8);
-    if (state == FSTATE_DRAIN) break;
+    if (fstate_seen.exists(FSTATE_PARKING) && state == FSTATE_DRAIN) break;
   end
 
   // Both instances loaded, the follower's queue full at the abort
