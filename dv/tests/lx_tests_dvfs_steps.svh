@@ -638,6 +638,7 @@ task automatic follower_abort_case(int to_drain, bit loaded, output fstate_e sta
   logic          fsp_before;
   bit     [31:0] state_reg;
   string         what;
+  string         suffix;
 
   reg_write(LEADER, REG_TO_DRAIN, 32'(to_drain));
   hold_write_data(LEADER, 1'b1);
@@ -680,9 +681,10 @@ task automatic follower_abort_case(int to_drain, bit loaded, output fstate_e sta
   state = follower_state(start_ps, abort_ps, park_ps);
   what  = $sformatf("leader abort at drain timeout %0d, follower %s", to_drain, state.name());
   fstate_seen[state]++;
-  lx_cover($sformatf(
-           "follower_abort_%s%s", state.name(), loaded ? "_loaded" : (follower_hold >= 0 ? "_held" : "")
-           ));
+  suffix = "";
+  if (loaded) suffix = "_loaded";
+  else if (follower_hold >= 0) suffix = "_held";
+  lx_cover({"follower_abort_", state.name(), suffix});
   $display(
       "dvfs_park_abort: drain timeout %0d, follower hold %0d: cycles after peer_req abort %s, follower SRE %s, PDE %s, park %s, %s",
       to_drain, follower_hold, cycles_after(abort_ps, start_ps),
