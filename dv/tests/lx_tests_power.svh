@@ -451,7 +451,8 @@ endtask
 // ---------------------------------------------------------------------------
 // Between the request and the acknowledge the channel wakes once and enters
 // self-refresh once, to park. Any other entry is an idle entry during the
-// change.
+// change. Entries are counted from the wake, because the power log may stamp
+// the idle entry that the test waited for one cycle after the request.
 task automatic change_in_sleep(int target, string what);
   lx_pwr_e state_before;
   longint  request_cycle;
@@ -471,8 +472,8 @@ task automatic change_in_sleep(int target, string what);
     end
   join
   woke       = first_step(LEADER, PWR_ACTIVE, request_cycle);
-  pd_entries = idle_entries(LEADER, PWR_PD, request_cycle, ack_cycle);
-  sr_entries = idle_entries(LEADER, PWR_SR, request_cycle, ack_cycle);
+  pd_entries = idle_entries(LEADER, PWR_PD, woke, ack_cycle);
+  sr_entries = idle_entries(LEADER, PWR_SR, woke, ack_cycle);
   if (woke < 0) lx_error($sformatf("%s: channel never woke", what));
   if (pd_entries != 0 || sr_entries != 1)
     lx_error($sformatf(
@@ -513,32 +514,33 @@ endtask
 // ---------------------------------------------------------------------------
 // power_refresh_limits: postpone and pull-in limits at every rate
 // ---------------------------------------------------------------------------
-// Urgent refresh starts a few units below POSTPONE, and the change sequence
-// settles for POSTPONE - 8, so a debt within 8 units of POSTPONE counts as
-// postponed to the limit.
-localparam int PWR_LIMIT_MARGIN = 8;
+// Under load on every bank the debt climbs to the urgent level, and in
+// power-down to the due level, so either counts as postponed to the limit.
+// Both levels sit the urgency margin below POSTPONE and depend on the rate.
+localparam int PWR_SPAN_UNITS = 32;
 
 task automatic test_power_refresh_limits();
-  lx_traffic gen = new();
+  lx_traffic gen = limit_traffic();
   int        rates       [5] = '{RATE_QUARTER, RATE_HALF, RATE_ONE, RATE_TWO, RATE_FOUR};
   int        interval;
   int        span;
   int        load_max;
   int        pd_max;
   int        idle_min;
+  int        urgent_debt;
+  int        due_debt;
   longint    from;
-  gen.block_64   = 1'b1;
-  gen.row_count  = 64;
-  gen.beyond_pct = 0;
-  gen.lock_pct   = 0;
+  gen.lock_pct = 0;
   foreach (rates[r]) begin
     fws[LEADER].ref_rate     = rates[r];
     fws[LEADER].ref_postpone = PWR_POSTPONE;
     fws[LEADER].ref_pullin   = PWR_PULLIN;
     start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
     set_backpressure(LEADER, 100, 0);
-    interval = refresh_interval_clk(rates[r]);
-    span     = (PWR_POSTPONE + PWR_PULLIN + PWR_LIMIT_MARGIN) * interval;
+    interval    = refresh_interval_clk(rates[r]);
+    span        = PWR_SPAN_UNITS * interval;
+    urgent_debt = urgent_level(0, rates[r], PWR_POSTPONE, PWR_PULLIN);
+    due_debt    = due_level(0, rates[r], PWR_POSTPONE, PWR_PULLIN);
     if (span < 6000) span = 6000;
 
     // Pull-in while idle, power-down off
@@ -547,19 +549,23 @@ task automatic test_power_refresh_limits();
     idle_min = chan_debt_min(LEADER);
 
     // Postponement under load on every bank
+    // Urgent ports with row misses on every bank keep refresh from finding a
+    // free bank, as in dvfs_refresh_limit, so only urgent refresh is issued.
     chan_clear_extremes(LEADER);
-    stream_stop = 1'b0;
+    stream_stop    = 1'b0;
+    urgent[LEADER] = '1;
     fork
-      mixed_stream(LEADER, 0, gen, 16);
-      mixed_stream(LEADER, 1, gen, 16);
-      mixed_stream(LEADER, 2, gen, 16);
+      mixed_stream(LEADER, 0, gen, 24);
+      mixed_stream(LEADER, 1, gen, 24);
+      mixed_stream(LEADER, 2, gen, 24);
       begin
         wait_cycles(span);
         stream_stop = 1'b1;
       end
     join
     wait_idle(2'b01);
-    load_max = chan_debt_max(LEADER);
+    urgent[LEADER] = '0;
+    load_max       = chan_debt_max(LEADER);
 
     // Postponement in power-down
     set_power_regs(LEADER, PWR_PD_IDLE, 1'b0, 0);
@@ -571,8 +577,8 @@ task automatic test_power_refresh_limits();
     set_power_regs(LEADER, 0, 1'b0, 0);
 
     $display(
-        "power_refresh_limits rate %0d: interval %0d cycles, lowest idle debt %0d, highest under load %0d, in power-down %0d, limits -%0d and %0d",
-        rates[r], interval, idle_min, load_max, pd_max, PWR_PULLIN, PWR_POSTPONE);
+        "power_refresh_limits rate %0d: interval %0d cycles, lowest idle debt %0d, highest under load %0d (urgent level %0d), in power-down %0d (due level %0d), limits -%0d and %0d",
+        rates[r], interval, idle_min, load_max, urgent_debt, pd_max, due_debt, PWR_PULLIN, PWR_POSTPONE);
     if (idle_min > -PWR_PULLIN + DEBT_SLACK)
       lx_error($sformatf(
                "rate %0d: idle debt only reached %0d, pull-in limit -%0d",
@@ -581,14 +587,16 @@ task automatic test_power_refresh_limits();
                PWR_PULLIN
                ));
     else lx_cover($sformatf("pullin_limit_rate%0d", rates[r]));
-    if ((load_max > pd_max ? load_max : pd_max) < PWR_POSTPONE - PWR_LIMIT_MARGIN)
+    if (load_max < urgent_debt - DEBT_SLACK && pd_max < due_debt - DEBT_SLACK)
       lx_error($sformatf(
-               "rate %0d: debt only reached %0d under load and %0d in power-down, postpone limit %0d",
+               "rate %0d: debt only reached %0d under load (urgent level %0d) and %0d in power-down (due level %0d)",
                rates[r],
                load_max,
+               urgent_debt,
                pd_max,
-               PWR_POSTPONE
+               due_debt
                ));
     else lx_cover($sformatf("postpone_limit_rate%0d", rates[r]));
+    if (load_max >= urgent_debt - DEBT_SLACK) lx_cover($sformatf("postpone_load_rate%0d", rates[r]));
   end
 endtask
