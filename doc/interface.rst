@@ -405,11 +405,16 @@ testbench measures them only through the bounds stated.
 * Open-page policy closes a row after ``PAGE.IDLE_CLOSE`` idle cycles (0 never
   closes on idle), or early when the bank's best candidate misses and no queued
   entry hits the open row.
+* A bank's candidate is kept while the bank is closed or open on the
+  candidate's row, until its column command. A candidate that misses the open
+  row is replaced when another entry outranks it.
 * Every queued chunk issues within a bound set by the age cap, the queue depth
   and the refresh and change activity, while no port is urgent. A port held
-  urgent can delay the other ports without bound, and a port whose urgency
-  changes every cycle can stall a bank whose candidates alternate with it.
-* Row hit is not a rank key between entries over the age cap.
+  urgent can delay the other ports without bound. Urgency that changes
+  every cycle, or in any other pattern, cannot stall a bank, because a kept
+  candidate is never replaced.
+* Row hit and the ``QOS`` level are not rank keys between entries over the age
+  cap, which issue oldest first.
 
 6. Refresh and power states
 ===========================

@@ -122,8 +122,9 @@ all registers are written at the end of the cycle. The stages are these:
   (column commands before ACT, then the older candidate) and one PRE a cycle.
   A column command retires its entry, clears its dependency column and frees
   the candidate register.
-* Select stage. The registered winner of a bank becomes its candidate if the
-  winner is still valid and not in flight. The candidate is marked in flight,
+* Select stage. A candidate is kept while its bank is closed or open on its
+  row, until its column command. Otherwise the registered winner of a bank
+  becomes its candidate if the winner is still valid and not in flight. The candidate is marked in flight,
   and a candidate it replaces without issuing is released. Otherwise the bank
   keeps its candidate.
 * Rank stage. Per bank, the eligible entry of highest rank wins, the older on
@@ -230,9 +231,11 @@ every state.
    Age matrix orders the valid entries                       pipe          invariant
    In flight exactly while the bank's candidate              pipe          invariant
    A candidate names a valid entry of its bank               pipe          invariant
-   The oldest entry issues within 5 cycles of passing the    pipe          invariant
+   The oldest entry issues within 8 cycles of passing the    pipe          invariant
    age cap, counted from the last cycle with an urgent port
    or a held bank
+   A bank with a candidate issues a column command within    pipe          invariant
+   8 cycles, not counting the cycles in which it is held
    The mode is never read for two cycles while a port's      pipe          invariant
    write buffer is full and one of its writes is ready
    ========================================================  ============  =============
@@ -241,6 +244,9 @@ The bound on the oldest entry covers deadlock and livelock in the scheduler
 model. The oldest entry never waits on another entry and passes the age cap
 three cycles after its admission, so a queue that stops draining breaks the
 bound. This is stronger than a drain liveness property and replaces it there.
+The bound on each bank also counts the cycles with an urgent port, so it
+catches a bank that urgency stops, which the bound on the oldest entry leaves
+out.
 
 5. Results
 ==========
@@ -282,6 +288,8 @@ that failed are listed below.
    A full write buffer does not turn the mode (R1)          pipe         Mode read while a write buffer is full
    No dependency of a read on an older write                pipe         Issue order equals admission order
    Row hit compared between entries over the age cap        pipe         Oldest entry within the bound (livelock)
+   No kept candidate, so any winner replaces the candidate  pipe         A bank with a candidate issues within the
+                                                                         bound (toggled urgency, section 7.2)
    =======================================================  ===========  ===========================================
 
 6. Decisions for the specification
@@ -306,16 +314,17 @@ The models needed the decisions below, which the specification must state.
 6. The reorder buffer returns a slot when its data is in and no older slot of
    the same ID is outstanding. Read data is written to the slot that the
    command names, in command order.
-7. An entry is marked in flight when it becomes its bank's candidate. The mark
-   is cleared when another winner replaces the candidate without a column
-   command, and goes with the entry when it retires. The select stage never
-   loads a winner that is in flight or no longer valid, and then keeps the
-   bank's candidate.
-8. Entries in flight take part in ranking, so a candidate is replaced only by
-   an entry that outranks it in the current cycle.
+7. A candidate is kept while its bank is closed or open on its row, until its
+   column command, whatever the winner (section 7.2). An entry is marked in
+   flight when it becomes its bank's candidate. The mark is cleared when
+   another winner replaces the candidate without a column command, and goes
+   with the entry when it retires. The select stage never loads a winner that
+   is in flight or no longer valid, and then keeps the bank's candidate.
+8. Entries in flight take part in ranking, so a candidate that misses the open
+   row is replaced only by an entry that outranks it in the current cycle.
 9. Row hit is not a rank key between entries over the age cap (section 7.1).
-   The model has no QoS level, so a QoS key between such entries is not
-   checked.
+   Neither is the QoS level, so entries over the cap issue oldest first. The
+   model has no QoS level and does not check the second rule.
 10. A waited-on entry of the other direction takes the highest previous-cycle
     registered rank of the entries waiting on it when that is above its own.
     A new entry's registered rank is zero for its first cycle.
@@ -328,9 +337,9 @@ The models needed the decisions below, which the specification must state.
     issued. Whether a write not yet admitted counts must be stated.
 13. The slot arbiter issues column commands before ACT and, within one class,
     the older candidate first.
-14. The progress bound holds while no port is urgent. A port held urgent can
-    delay every other port without bound, and a port whose urgency changes
-    every cycle can stop a bank (section 7.2).
+14. The bound on the oldest entry holds while no port is urgent, and a port
+    held urgent can delay every other port without bound. The bound on each
+    bank holds under any pattern of urgency (section 7.2).
 
 7. Counterexamples
 ==================
@@ -353,8 +362,8 @@ in that bank.
    ACT row 0, PRE, ACT row 1 every four cycles and issues no column command.
 :Rule: Changed as in decision 9, after which the model passes.
 
-7.2 Urgency toggled every cycle stops a bank (rule not changed)
----------------------------------------------------------------
+7.2 Urgency toggled every cycle stops a bank (rule changed)
+-----------------------------------------------------------
 
 :Stimulus: Read A of port 1 to row 1, then read B of port 0 to row 0, both
    over the age cap. ``urgent_i`` of port 0 is set in every second cycle.
@@ -362,23 +371,35 @@ in that bank.
 :Seen: The winner alternates between A and B with the urgency, and the bank
    alternates ACT row 1 and PRE. No column command issues while the toggling
    goes on.
-:Rule: Not changed. In a trial the bank kept its candidate from its ACT until
-   its column command, and no stall past 15 cycles was found. The progress
-   property is checked only in stretches without an urgent port, and the
-   choice between that rule and decision 14 is left to the specification.
+:Rule: Changed as in decision 7. Without the kept candidate the model fails
+   the bound on each bank in three reads to one bank, two of port 1 to rows
+   1 and 0 and one of port 0 to row 1, with port 0 urgent in every second
+   cycle. With it the model passes.
 
 7.3 Worst case of the progress bound
 ------------------------------------
 
-:Stimulus: On bank 1 the candidate of an urgent port has opened row 0 when the
-   oldest entry, a read to row 1, passes the age cap and takes over. Bank 0
+:Stimulus: On bank 1 the candidate of an urgent port is kept on a closed bank
+   when the oldest entry, a read to another row, passes the age cap. Bank 0
    has a column command ready in the same cycles.
 :Expected: The oldest entry issues within the bound.
-:Seen: It issues 5 cycles after passing the cap, after the select, PRE, an
-   ACT lost to bank 0's column command, ACT and its column command.
-:Rule: Not changed. With a mode rule that returned to read at the low
-   watermark even with a full write buffer the bound was 6. The model's bound
-   is not the block's, which grows with the queue depth and the banks.
+:Seen: The kept candidate is activated and issues first. The oldest entry
+   then needs the select, PRE, an ACT lost to bank 0's column command, ACT and
+   its column command, and passes a bound of 5. Before the kept candidate the
+   same case took 5 cycles, and with a mode rule that returned to read at the
+   low watermark even with a full write buffer it took 6.
+:Rule: Not changed. The bound was raised to 8. The model's bound is not the
+   block's, which grows with the queue depth and the banks.
+
+7.5 Worst case of the bound on each bank
+----------------------------------------
+
+:Stimulus: Bank 0 has a kept candidate on a closed bank while bank 1, after
+   two held cycles, activates and issues two candidates of its own.
+:Expected: Bank 0 issues a column command within the bound.
+:Seen: Its ACT loses the four-CK slot to bank 1's commands, which go first
+   as column commands or as older candidates, and a bound of 5 fails.
+:Rule: Not changed. The bound is 8.
 
 7.4 Full write buffer with every write waiting on a read
 --------------------------------------------------------

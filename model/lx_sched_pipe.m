@@ -16,8 +16,9 @@ const
   HIGH_WM  : 2;
   LOW_WM   : 1;
   WB_SLOTS : 1;
-  RANK_MAX : 7;
-  LATE_MAX : 5;
+  RANK_MAX  : 7;
+  LATE_MAX  : 8;
+  STALL_MAX : 8;
 
 -- -----------------------------------------------------------------------------
 -- Types
@@ -100,6 +101,7 @@ var
   -- checker state
   full_read : array [port_t] of 0 .. 2;
   late      : 0 .. LATE_MAX + 1;
+  stall     : array [bank_t] of 0 .. STALL_MAX + 1;
 
 -- -----------------------------------------------------------------------------
 -- Combinational terms of the registered state
@@ -250,6 +252,7 @@ var
   four_ck   : boolean;
   two_ck    : boolean;
   first     : boolean;
+  kept      : boolean;
 begin
   n_queue := queue;
   n_older := older;
@@ -335,9 +338,14 @@ begin
     end;
   end;
 
-  -- Select stage
+  -- Select stage. A candidate is kept while its bank is closed or open on
+  -- its row, until its column command.
   for b : bank_t do
-    if win[b].valid & queue[win[b].entry].valid &
+    kept := cand[b].valid & !issued[b] &
+            (!open_row[b].open | open_row[b].blk = cand[b].blk);
+    if kept then
+      n_queue[cand[b].entry].flight := true;
+    elsif win[b].valid & queue[win[b].entry].valid &
        !queue[win[b].entry].flight then
       w := win[b].entry;
       if cand[b].valid & !issued[b] then
@@ -414,6 +422,16 @@ begin
       elsif queue[e].wait = AGE_CAP & late <= LATE_MAX then
         late := late + 1;
       end;
+    end;
+  end;
+
+  -- Checker: cycles each bank has shown a candidate since its last column
+  -- command, leaving out the cycles in which it is held
+  for b : bank_t do
+    if issued[b] then
+      stall[b] := 0;
+    elsif cand[b].valid & !(h.on & h.bank = b) & stall[b] <= STALL_MAX then
+      stall[b] := stall[b] + 1;
     end;
   end;
 
@@ -505,6 +523,9 @@ begin
   end;
   for p : port_t do
     full_read[p] := 0;
+  end;
+  for b : bank_t do
+    stall[b] := 0;
   end;
   late := 0;
   mode := RD;
@@ -651,6 +672,11 @@ invariant "a candidate names a valid entry of its bank"
 
 invariant "progress: the oldest entry issues within the bound"
   late <= LATE_MAX;
+
+invariant "progress: a bank with a candidate issues within the bound"
+  forall b : bank_t do
+    stall[b] <= STALL_MAX
+  end;
 
 invariant "a full write buffer turns the mode to write"
   forall p : port_t do

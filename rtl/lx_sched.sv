@@ -209,6 +209,8 @@ module lx_sched
       .rank       (rank),
       .issue_valid(issue_valid),
       .issue_qidx (issue_qidx),
+      .open_valid (open_valid),
+      .open_row   (open_row),
       .cand_valid (cand_valid),
       .best       (best)
   );

@@ -68,8 +68,11 @@ module lx_sched_rank
     for (int i = 0; i < DEPTH; i++) begin
       own[i] = key_of(entry[i].port, entry[i].bank, entry[i].row, wait_count[i] >= age_cap);
     end
-    stage_key     = key_of(stage_port, stage_bank, stage_row, age_cap == '0);
-    stage_key.hit = stage_key.hit && !stage_key.over_cap;
+    stage_key = key_of(stage_port, stage_bank, stage_row, age_cap == '0);
+    if (stage_key.over_cap) begin
+      stage_key.hit = 1'b0;
+      stage_key.qos = '0;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -80,10 +83,12 @@ module lx_sched_rank
   // bit is never inherited, because an inherited hit outlives a closed row by
   // a cycle per link of the chain.
   //
-  // Entries over the age cap drop the hit bit and are ordered by QoS and age
-  // alone. With the hit bit, two of them in one bank on different rows can
-  // make the bank machine precharge and activate forever, as each row change
-  // reaches the ranks a few cycles after the candidate that caused it.
+  // Entries over the age cap drop the hit bit and the QoS level and are
+  // ordered by age alone. With the hit bit, two of them in one bank on
+  // different rows can make the bank machine precharge and activate forever,
+  // as each row change reaches the ranks a few cycles after the candidate that
+  // caused it. With the QoS level, a stream of a higher level to one bank can
+  // keep an entry of a lower level waiting past any bound.
   lx_rank_t [ DEPTH-1:0]            rank_q;
   logic     [ DEPTH-1:0]            hit_q;
   logic     [ DEPTH-1:0]            cross_mode_q;
@@ -108,6 +113,7 @@ module lx_sched_rank
 
       next_rank[i]     = own[i] | inherit[i];
       next_rank[i].hit = own[i].hit && !next_rank[i].over_cap;
+      if (next_rank[i].over_cap) next_rank[i].qos = '0;
     end
   end
 

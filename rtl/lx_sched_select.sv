@@ -20,11 +20,15 @@ module lx_sched_select
     input logic              issue_valid,
     input logic [QIDX_W-1:0] issue_qidx,
 
+    input logic [NUM_BANKS-1:0]                open_valid,
+    input logic [NUM_BANKS-1:0][ROW_MAX_W-1:0] open_row,
+
     output logic     [NUM_BANKS-1:0] cand_valid,
     output lx_cand_t [NUM_BANKS-1:0] best
 );
 
   localparam int CAND_W = $bits(lx_cand_t);
+  localparam int IDX_W = $clog2(DEPTH);
 
   // ---------------------------------------------------------------------------
   // Field select
@@ -68,21 +72,40 @@ module lx_sched_select
   end
 
   // ---------------------------------------------------------------------------
-  // Candidate registers
+  // Kept candidates
   // ---------------------------------------------------------------------------
+  // A candidate is kept while its bank is closed or open on its row, until its
+  // column command. Otherwise a winner that follows a toggling urgency makes
+  // the bank precharge and activate for each entry in turn without end.
   lx_cand_t [BANKS-1:0] best_q;
   logic     [BANKS-1:0] valid_q;
+  logic     [BANKS-1:0] hold;
+  lx_cand_t [BANKS-1:0] held;
 
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      hold[b] = valid_q[b] && !(issue_valid && (issue_qidx == best_q[b].qidx)) &&
+          (!open_valid[b] || (open_row[b] == best_q[b].row));
+      held[b] = best_q[b];
+      held[b].rank = RANK_W'(rank[best_q[b].qidx[IDX_W-1:0]]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Candidate registers
+  // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_q <= '0;
     end else begin
-      valid_q <= keep;
+      valid_q <= hold | keep;
     end
   end
 
   always_ff @(posedge clk) begin
-    best_q <= pick;
+    for (int b = 0; b < BANKS; b++) begin
+      best_q[b] <= hold[b] ? held[b] : pick[b];
+    end
   end
 
   always_comb begin

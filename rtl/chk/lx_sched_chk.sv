@@ -5,9 +5,10 @@
 module lx_sched_chk
   import lx_pkg::*;
 #(
-    parameter int DEPTH = QDEPTH,
-    parameter int BANKS = NUM_BANKS,
-    parameter int IDX_W = $clog2(DEPTH)
+    parameter int DEPTH          = QDEPTH,
+    parameter int BANKS          = NUM_BANKS,
+    parameter int IDX_W          = $clog2(DEPTH),
+    parameter int PROGRESS_SLACK = 1024
 ) (
     input logic clk,
     input logic rst_n,
@@ -284,6 +285,59 @@ module lx_sched_chk
   assign turn_to_read  = read_ready && (!write_ready || ((writes_q2 <= wm_low) && !wbuf_full_q));
 
   // ---------------------------------------------------------------------------
+  // Kept candidates and bank progress
+  // ---------------------------------------------------------------------------
+  // A bank that shows a candidate issues a column command within the age cap
+  // plus PROGRESS_SLACK cycles, counted while no queued entry is of an urgent
+  // port. A candidate that misses the open row closes it at the latest once
+  // the oldest entry of the bank passes the age cap, and a kept candidate then
+  // needs one PRE, one ACT and its column command. The bound assumes that the
+  // bank machines issue those three within PROGRESS_SLACK cycles in all,
+  // refresh and the other banks' commands included.
+  localparam int STALL_W = AGE_W + 2;
+
+  logic [NUM_BANKS-1:0]              issuing;
+  logic [NUM_BANKS-1:0]              kept;
+  logic [NUM_BANKS-1:0][ QIDX_W-1:0] kept_qidx;
+  logic [NUM_BANKS-1:0][STALL_W-1:0] stall_count;
+  logic [  STALL_W-1:0]              progress_bound;
+  logic [2**PORT_W-1:0]              urgent_code;
+  logic                              urgent_queued;
+
+  assign progress_bound = STALL_W'(age_cap) + STALL_W'($unsigned(PROGRESS_SLACK));
+
+  always_comb begin
+    urgent_code                = '0;
+    urgent_code[NUM_PORTS-1:0] = urgent_q;
+    urgent_queued              = 1'b0;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (entry_valid[k] && urgent_code[shadow_chunk[k].port]) urgent_queued = 1'b1;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      issuing[b] = issue_valid && cand_valid[b] && (best[b].qidx == issue_qidx);
+      kept[b]    = cand_valid[b] && !issuing[b] && (!open_valid[b] || (open_row[b] == best[b].row));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) kept_qidx[b] <= best[b].qidx;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stall_count <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (issuing[b]) begin
+          stall_count[b] <= '0;
+        end else if (cand_valid[b] && !urgent_queued && (stall_count[b] != '1)) begin
+          stall_count[b] <= stall_count[b] + STALL_W'(1'b1);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Chunk handshakes
   // ---------------------------------------------------------------------------
   for (genvar r = 0; r < NUM_REQ; r++) begin : g_req
@@ -362,9 +416,21 @@ module lx_sched_chk
       assert property (@(posedge clk) disable iff (!rst_n)
           cand_valid[b] && best[b].rank[RANK_OVER_CAP] |-> !best[b].rank[RANK_HIT]);
 
+      a_rank_aged_no_qos :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          cand_valid[b] && best[b].rank[RANK_OVER_CAP] |-> best[b].rank[QOS_W-1:0] == '0);
+
       a_rank_qos :
       assert property (@(posedge clk) disable iff (!rst_n)
-          settled && cand_valid[b] |-> best[b].rank[QOS_W-1:0] >= qos_d2[best[b].port]);
+          settled && cand_valid[b] && !best[b].rank[RANK_OVER_CAP]
+          |-> best[b].rank[QOS_W-1:0] >= qos_d2[best[b].port]);
+
+      a_cand_kept :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          kept[b] |=> cand_valid[b] && (best[b].qidx == kept_qidx[b]));
+
+      a_bank_progress :
+      assert property (@(posedge clk) disable iff (!rst_n) stall_count[b] <= progress_bound);
 
       a_cand_in_order :
       assert property (@(posedge clk) disable iff (!rst_n) cand_valid[b] |-> in_order(

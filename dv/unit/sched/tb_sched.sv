@@ -80,6 +80,7 @@ module tb_sched;
     bit        live;
     bit        presented;
     bit        admitted;
+    bit        late;
     longint    seq;
     lx_chunk_t chunk;
     longint    t_present;
@@ -91,14 +92,21 @@ module tb_sched;
   int      script             [NUM_REQ][    $];
   longint  admit_seq = 0;
   int      errors = 0;
+  int      passed = 0;
   int      admitted_count = 0;
   int      issued_count = 0;
   int      lost_count = 0;
   longint  bounded_wait = 0;
+  int      phase_errors = 0;
 
   function automatic void fail(string msg);
     errors++;
     if (errors <= MAX_ERRORS) $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic void check(bit ok, string msg);
+    if (ok) passed++;
+    else fail(msg);
   endfunction
 
   function automatic logic [BANK_W+ROW_MAX_W+BLOCK_W-1:0] block_key(lx_chunk_t chunk);
@@ -140,6 +148,7 @@ module tb_sched;
         live: 1'b1,
         presented: 1'b0,
         admitted: 1'b0,
+        late: 1'b0,
         seq: 0,
         chunk: c,
         t_present: 0,
@@ -205,12 +214,12 @@ module tb_sched;
   logic   [NUM_BANKS-1:0]                open_valid;
   logic   [NUM_BANKS-1:0][ROW_MAX_W-1:0] open_row;
   logic   [NUM_BANKS-1:0][ROW_MAX_W-1:0] target_row;
-  int                                    busy           [NUM_BANKS];
-  int                                    delay          [NUM_BANKS];
+  int                                    busy            [NUM_BANKS];
+  int                                    delay           [NUM_BANKS];
   logic   [NUM_BANKS-1:0]                seen_valid;
   logic   [NUM_BANKS-1:0][   QIDX_W-1:0] seen_qidx;
   logic   [NUM_BANKS-1:0]                hold;
-  int                                    hold_left      [NUM_BANKS];
+  int                                    hold_left       [NUM_BANKS];
   int                                    stall_left;
   int                                    hold_rate = 0;
   int                                    stall_rate = 0;
@@ -218,6 +227,7 @@ module tb_sched;
   logic   [NUM_BANKS-1:0]                activating;
   logic   [NUM_BANKS-1:0]                manual = '0;
   logic   [NUM_BANKS-1:0]                eager;
+  bit                                    eager_on = 1'b1;
   longint                                force_at = -1;
 
   logic   [NUM_BANKS-1:0]                bank_ready;
@@ -270,7 +280,7 @@ module tb_sched;
       end
     end else begin
       if (issue_valid) issue_turn <= (issue_bank + 1) % NUM_BANKS;
-      for (int b = 0; b < NUM_BANKS; b++) eager[b] <= $urandom_range(3) == 0;
+      for (int b = 0; b < NUM_BANKS; b++) eager[b] <= eager_on && ($urandom_range(3) == 0);
 
       if (stall_left > 0) stall_left <= stall_left - 1;
       else if ((stall_rate > 0) && ($urandom_range(999) < stall_rate))
@@ -317,6 +327,41 @@ module tb_sched;
   end
 
   // ---------------------------------------------------------------------------
+  // Bank progress
+  // ---------------------------------------------------------------------------
+  // Cycles each bank has shown a candidate since its last column command. The
+  // bound is a PRE, an ACT, the issue delay and the rank pipeline, with room
+  // for a refresh hold and a stall on either side and for every other bank
+  // taking its turn first.
+  localparam int BANK_GAP_MAX = SERVICE + 2 * (HOLD_MAX + STALL_MAX) + NUM_BANKS;
+
+  int bank_gap           [NUM_BANKS];
+  bit bank_late          [NUM_BANKS];
+  int bank_gap_worst = 0;
+
+  always @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!rst_n) begin
+        bank_gap[b]  = 0;
+        bank_late[b] = 1'b0;
+      end else if (issue_valid && (issue_bank == b)) begin
+        if (!bank_late[b]) passed++;
+        bank_gap[b]  = 0;
+        bank_late[b] = 1'b0;
+      end else if (cand.cand_valid[b]) begin
+        bank_gap[b]++;
+        if (bank_gap[b] > bank_gap_worst) bank_gap_worst = bank_gap[b];
+        if ((bank_gap[b] > BANK_GAP_MAX) && !bank_late[b]) begin
+          bank_late[b] = 1'b1;
+          fail($sformatf(
+               "bank %0d showed candidates for %0d cycles without a column command", b, bank_gap[b]
+               ));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Handshakes, issue checks and presentation
   // ---------------------------------------------------------------------------
   longint phase_wait = 0;
@@ -329,33 +374,38 @@ module tb_sched;
     int      s = int'(shown.slot);
     record_t rec;
     longint  waited;
+    bit      in_order;
 
-    if ((r >= NUM_REQ) || !recs[r][s].live || !recs[r][s].admitted) begin
-      fail($sformatf("issue of a chunk not in the queue: r%0d s%0d", r, s));
-      return;
-    end
+    check((r < NUM_REQ) && recs[r][s].live && recs[r][s].admitted, $sformatf(
+          "issue of a chunk not in the queue: r%0d s%0d", r, s));
+    if ((r >= NUM_REQ) || !recs[r][s].live || !recs[r][s].admitted) return;
     rec    = recs[r][s];
     waited = cycle - rec.t_present;
 
-    if ((int'(rec.chunk.bank) != bank) || (rec.chunk.row != shown.row) ||
-        (rec.chunk.ccol != shown.ccol) || (rec.chunk.bl32 != shown.bl32) ||
-        (rec.chunk.masked != shown.masked)) begin
-      fail($sformatf("candidate fields differ from chunk r%0d s%0d", r, s));
-    end
+    check(
+        (int'(rec.chunk.bank) == bank) && (rec.chunk.row == shown.row) &&
+          (rec.chunk.ccol == shown.ccol) && (rec.chunk.bl32 == shown.bl32) &&
+          (rec.chunk.masked == shown.masked),
+        $sformatf("candidate fields differ from chunk r%0d s%0d", r, s));
 
+    in_order = 1'b1;
     for (int r2 = 0; r2 < NUM_REQ; r2++) begin
       for (int s2 = 0; s2 < SLOTS; s2++) begin
         record_t older = recs[r2][s2];
         if (older.live && older.admitted && (older.seq < rec.seq) && overlapping(
                 older.chunk, rec.chunk
             )) begin
+          in_order = 1'b0;
           fail($sformatf("r%0d s%0d issued before older overlapping r%0d s%0d", r, s, r2, s2));
         end
       end
     end
+    if (in_order) passed++;
 
+    // A wait already reported as late is not counted twice
     if (rec.limit > 0) begin
-      if (waited > rec.limit)
+      if (waited <= rec.limit) passed++;
+      else if (!rec.late)
         fail($sformatf("r%0d s%0d waited %0d, bound %0d", r, s, waited, rec.limit));
       if (waited > bounded_wait) bounded_wait = waited;
     end
@@ -370,7 +420,8 @@ module tb_sched;
       if (issue_valid) check_issue(issue_bank, cand.best[issue_bank]);
 
       // Admission, one a cycle
-      if ($countones(req_valid & req_ready) > 1) fail("two chunks admitted in one cycle");
+      if (|(req_valid & req_ready))
+        check($countones(req_valid & req_ready) == 1, "two chunks admitted in one cycle");
       for (int q = 0; q < NUM_REQ; q++) begin
         if (req_valid[q] && req_ready[q]) begin
           recs[q][req_slot[q]].admitted = 1'b1;
@@ -386,6 +437,7 @@ module tb_sched;
         for (int s = 0; s < SLOTS; s++) begin
           if (recs[r][s].live && recs[r][s].presented && (recs[r][s].limit > 0) &&
               (cycle - recs[r][s].t_present == longint'(recs[r][s].limit) + 1)) begin
+            recs[r][s].late = 1'b1;
             fail($sformatf("r%0d s%0d still waiting after bound %0d", r, s, recs[r][s].limit));
           end
         end
@@ -421,19 +473,27 @@ module tb_sched;
   // ---------------------------------------------------------------------------
   // Random traffic
   // ---------------------------------------------------------------------------
-  int gen_rate              [NUM_REQ];
-  int gen_banks = NUM_BANKS;
-  int gen_bank_base = 0;
-  int gen_rows = 4;
-  int gen_cols = 8;
-  int gen_limit             [NUM_REQ];
-  bit urgent_random = 1'b0;
-  int urgent_left = 0;
-  int gen_bank;
-  int gen_row;
-  int gen_col;
-  bit gen_bl32;
-  bit gen_mask;
+  int                   gen_rate              [NUM_REQ];
+  int                   gen_banks = NUM_BANKS;
+  int                   gen_bank_base = 0;
+  int                   gen_rows = 4;
+  int                   gen_cols = 8;
+  int                   gen_limit             [NUM_REQ];
+  bit                   urgent_random = 1'b0;
+  int                   urgent_left = 0;
+
+  // Urgency of urgent_ports for urgent_on cycles in every urgent_on +
+  // urgent_off, or drawn anew every cycle
+  logic [NUM_PORTS-1:0] urgent_ports = '0;
+  int                   urgent_on = 0;
+  int                   urgent_off = 0;
+  int                   urgent_phase = 0;
+  bit                   urgent_flip = 1'b0;
+  int                   gen_bank;
+  int                   gen_row;
+  int                   gen_col;
+  bit                   gen_bl32;
+  bit                   gen_mask;
 
   initial begin
     for (int r = 0; r < NUM_REQ; r++) begin
@@ -454,7 +514,12 @@ module tb_sched;
           void'(add_chunk(r, gen_bank, gen_row, gen_col, gen_bl32, gen_mask, gen_limit[r]));
         end
       end
-      if (urgent_random) begin
+      if (urgent_on > 0) begin
+        urgent       = (urgent_phase < urgent_on) ? urgent_ports : '0;
+        urgent_phase = (urgent_phase + 1) % (urgent_on + urgent_off);
+      end else if (urgent_flip) begin
+        urgent = NUM_PORTS'($urandom_range(7));
+      end else if (urgent_random) begin
         if (urgent_left == 0) begin
           urgent      = ($urandom_range(3) == 0) ? NUM_PORTS'($urandom_range(7)) : '0;
           urgent_left = $urandom_range(400, 20);
@@ -475,6 +540,8 @@ module tb_sched;
   task automatic stop_traffic();
     for (int r = 0; r < NUM_REQ; r++) gen_rate[r] = 0;
     urgent_random = 1'b0;
+    urgent_on     = 0;
+    urgent_flip   = 1'b0;
     urgent        = '0;
   endtask
 
@@ -493,19 +560,22 @@ module tb_sched;
   task automatic drain(string name, int timeout);
     longint start = cycle;
     while ((live_count() > 0) && (cycle - start < timeout)) clocks(1);
+    check(live_count() == 0, $sformatf(
+          "%s: %0d chunks not issued after %0d cycles", name, live_count(), timeout));
     if (live_count() > 0) begin
       lost_count += live_count();
-      fail($sformatf("%s: %0d chunks not issued after %0d cycles", name, live_count(), timeout));
       for (int r = 0; r < NUM_REQ; r++) begin
         for (int s = 0; s < SLOTS; s++) recs[r][s].live = 1'b0;
         script[r].delete();
       end
       apply_reset(4);
     end
-    $display("%-36s cycle %6d, admitted %5d, issued %5d, longest wait %4d, bounded %4d", name,
-             cycle, admitted_count, issued_count, phase_wait, bounded_wait);
+    $display("%-36s cycle %6d, admitted %5d, issued %5d, longest wait %4d, bounded %4d, failed %0d",
+             name, cycle, admitted_count, issued_count, phase_wait, bounded_wait,
+             errors - phase_errors);
     phase_wait   = 0;
     bounded_wait = 0;
+    phase_errors = errors;
   endtask
 
   // Returns once the chunk issues or has waited past its bound
@@ -520,7 +590,7 @@ module tb_sched;
   task automatic wait_admitted(int r, int s, int timeout);
     longint start = cycle;
     while (recs[r][s].live && !recs[r][s].admitted && (cycle - start < timeout)) clocks(1);
-    if (recs[r][s].live && !recs[r][s].admitted) fail($sformatf("r%0d s%0d not taken", r, s));
+    check(!recs[r][s].live || recs[r][s].admitted, $sformatf("r%0d s%0d not taken", r, s));
   endtask
 
   // R3: a chunk to block A is taken while the write to A issues k cycles later
@@ -542,10 +612,9 @@ module tb_sched;
     t        = cycle + 1;
     force_at = t + k;
     clocks(k + 2);
-    if (recs[1][w0].live) fail($sformatf("R3 k=%0d: write not issued in cycle %0d", k, force_at));
-    if (!recs[follower][f].admitted || (recs[follower][f].t_admit != t)) begin
-      fail($sformatf("R3 k=%0d: follower not taken in cycle %0d", k, t));
-    end
+    check(!recs[1][w0].live, $sformatf("R3 k=%0d: write not issued in cycle %0d", k, force_at));
+    check(recs[follower][f].admitted && (recs[follower][f].t_admit == t), $sformatf(
+          "R3 k=%0d: follower not taken in cycle %0d", k, t));
     manual[bank] = 1'b0;
     force_at     = -1;
     drain($sformatf("R3 issue +%0d, follower r%0d", k, follower), 200);
@@ -587,9 +656,71 @@ module tb_sched;
     row_cycles = 0;
   endtask
 
-  initial begin
-    int bound;
+  // Two entries of one bank on different rows, the second of a port whose
+  // urgency follows a fixed pattern. Each must issue within a few row cycles
+  // whatever the pattern, the age cap and the QoS levels.
+  task automatic urgency_case(int on, int off, int phase, bit aged, logic [QOS_W-1:0] qos_first,
+                              logic [QOS_W-1:0] qos_second);
+    int limit = 4 * SERVICE;
+    int first;
+    int second;
+    age_cap      = aged ? 10'd2 : '1;
+    qos          = {2'd0, qos_first, qos_second};
+    row_cycles   = 2;
+    eager_on     = 1'b0;
+    urgent_ports = 3'b001;
+    urgent_on    = on;
+    urgent_off   = off;
+    urgent_phase = phase;
+    first        = add_chunk(2, 2, 1, 0, 1'b1, 1'b0, limit);
+    second       = add_chunk(0, 2, 0, 0, 1'b1, 1'b0, limit);
+    wait_issued(2, first, 2 * limit);
+    wait_issued(0, second, 2 * limit);
+    check(!recs[2][first].live && !recs[0][second].live, $sformatf(
+          "urgency %0d on %0d off: bank 2 stalled", on, off));
+    drain($sformatf(
+          "urgency %0d/%0d+%0d%s, QoS %0d %0d",
+          on,
+          off,
+          phase,
+          aged ? " aged" : "",
+          qos_first,
+          qos_second
+          ), 1000);
+    stop_traffic();
+    row_cycles = 0;
+    eager_on   = 1'b1;
+    qos        = '0;
+  endtask
+
+  // An entry of a low QoS port over the age cap, beside a stream of misses
+  // from a high QoS port to the same bank that keeps older entries over the
+  // cap. Entries over the cap are served oldest first.
+  task automatic qos_aged_case();
+    int limit;
     int lone;
+    age_cap       = 10'd8;
+    qos           = {2'd3, 2'd0, 2'd0};
+    gen_bank_base = 1;
+    gen_banks     = 1;
+    gen_rows      = 4;
+    gen_rate[4]   = 100;
+    clocks(200);
+    limit = int'(age_cap) + (NUM_SLOTS + 4) * SERVICE;
+    lone  = add_chunk(0, 1, 0, 3, 1'b1, 1'b0, limit);
+    wait_issued(0, lone, 2 * limit);
+    stop_traffic();
+    gen_bank_base = 0;
+    gen_banks     = NUM_BANKS;
+    drain("aged entry beside a high QoS stream", 4000);
+    qos = '0;
+  endtask
+
+  initial begin
+    int               bound;
+    int               lone;
+    logic [QOS_W-1:0] qos_first;
+    logic [QOS_W-1:0] qos_second;
     for (int r = 0; r < NUM_REQ; r++) begin
       script[r].delete();
       for (int s = 0; s < SLOTS; s++) recs[r][s].live = 1'b0;
@@ -605,6 +736,38 @@ module tb_sched;
 
     // Aged entries on different rows of one bank
     for (int cycles = 1; cycles <= ROW_CYCLES_MAX; cycles++) aged_rows_case(cycles);
+
+    // Urgency patterns against one bank, with the QoS levels both ways
+    for (int aged = 0; aged < 2; aged++) begin
+      for (int levels = 0; levels < 3; levels++) begin
+        qos_first  = (levels == 1) ? 2'd3 : 2'd0;
+        qos_second = (levels == 2) ? 2'd3 : 2'd0;
+        urgency_case(1, 1, 0, aged[0], qos_first, qos_second);
+        urgency_case(1, 1, 1, aged[0], qos_first, qos_second);
+        urgency_case(1, 2, 0, aged[0], qos_first, qos_second);
+        urgency_case(2, 1, 0, aged[0], qos_first, qos_second);
+        urgency_case(2, 2, 0, aged[0], qos_first, qos_second);
+        urgency_case(3, 3, 0, aged[0], qos_first, qos_second);
+        urgency_case(5, 5, 0, aged[0], qos_first, qos_second);
+        urgency_case(9, 9, 0, aged[0], qos_first, qos_second);
+      end
+    end
+
+    // Urgency drawn anew every cycle under dense traffic to three banks
+    age_cap     = 10'd32;
+    eager_on    = 1'b0;
+    gen_banks   = 3;
+    gen_rows    = 4;
+    urgent_flip = 1'b1;
+    gen_rate    = '{70, 70, 70, 70, 70, 70};
+    clocks(3000);
+    stop_traffic();
+    drain("urgency every cycle", 20000);
+    eager_on  = 1'b1;
+    gen_banks = NUM_BANKS;
+
+    // QoS among entries over the age cap
+    qos_aged_case();
 
     // R2, watermarks low and the age cap out of reach
     wm_high = 6'd2;
@@ -622,7 +785,7 @@ module tb_sched;
     gen_rate       = '{0, 100, 100, 0, 100, 0};
     wbuf_full_seen = 1'b0;
     clocks(3000);
-    if (!wbuf_full_seen) fail("R1 write port never filled its write buffer");
+    check(wbuf_full_seen, "R1 write port never filled its write buffer");
     stop_traffic();
     drain("R1 write port under reads", 2 * bound);
 
@@ -648,7 +811,7 @@ module tb_sched;
       wait_issued(0, lone, 4 * bound);
       clocks(20);
     end
-    if (!wbuf_full_seen) fail("R1 write streams never filled a write buffer");
+    check(wbuf_full_seen, "R1 write streams never filled a write buffer");
     stop_traffic();
     gen_bank_base = 0;
     gen_banks     = NUM_BANKS;
@@ -692,11 +855,12 @@ module tb_sched;
     stop_traffic();
     drain("urgent", 20000);
 
-    $display("chunks admitted %0d, issued %0d, lost %0d, errors %0d", admitted_count, issued_count,
-             lost_count, errors);
-    if (errors != 0) $fatal(1, "TEST FAILED with %0d errors", errors);
-    if (issued_count < 5000) $fatal(1, "TEST FAILED, only %0d chunks issued", issued_count);
-    $display("TEST PASSED");
+    check(issued_count >= 5000, $sformatf("only %0d chunks issued", issued_count));
+    $display("chunks admitted %0d, issued %0d, lost %0d, longest bank gap %0d", admitted_count,
+             issued_count, lost_count, bank_gap_worst);
+    $display("sched: %0d passed, %0d failed", passed, errors);
+    if ((errors == 0) && (passed > 0)) $display("TEST PASSED");
+    else $display("TEST FAILED");
     $finish;
   end
 
