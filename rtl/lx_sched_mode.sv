@@ -10,12 +10,15 @@ module lx_sched_mode
     input logic clk,
     input logic rst_n,
 
-    input logic [    DEPTH-1:0] entry_valid,
-    input logic [    DEPTH-1:0] entry_write,
-    input logic [    DEPTH-1:0] live_dep,
-    input logic [NUM_PORTS-1:0] wbuf_full,
-    input logic [   QCNT_W-1:0] wm_high,
-    input logic [   QCNT_W-1:0] wm_low,
+    input logic [    DEPTH-1:0]            entry_valid,
+    input logic [    DEPTH-1:0]            entry_write,
+    input logic [    DEPTH-1:0]            live_dep,
+    input logic [    DEPTH-1:0][DEPTH-1:0] age,
+    input logic [    DEPTH-1:0][AGE_W-1:0] wait_count,
+    input logic [    AGE_W-1:0]            age_cap,
+    input logic [NUM_PORTS-1:0]            wbuf_full,
+    input logic [   QCNT_W-1:0]            wm_high,
+    input logic [   QCNT_W-1:0]            wm_low,
 
     output logic write_mode
 );
@@ -65,6 +68,37 @@ module lx_sched_mode
   end
 
   // ---------------------------------------------------------------------------
+  // Oldest aged entry
+  // ---------------------------------------------------------------------------
+  // The oldest ready entry over the age cap sets the mode until it issues,
+  // unless a port's write buffer is full. A column command of the other direction never finds a turnaround gap
+  // while the current direction streams on the other banks, so without this
+  // turn an aged entry could wait for as long as the stream lasts.
+  logic [DEPTH-1:0] aged;
+  logic [DEPTH-1:0] oldest_aged;
+  logic             aged_read;
+  logic             aged_write;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      aged[i] = entry_valid[i] && !live_dep[i] && (wait_count[i] >= age_cap);
+    end
+    for (int i = 0; i < DEPTH; i++) begin
+      oldest_aged[i] = aged[i] && !(|(age[i] & aged));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aged_read  <= 1'b0;
+      aged_write <= 1'b0;
+    end else begin
+      aged_read  <= |(oldest_aged & ~entry_write);
+      aged_write <= |(oldest_aged & entry_write);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Mode
   // ---------------------------------------------------------------------------
   // A turn needs an entry that can issue in the new direction, and a full
@@ -73,8 +107,10 @@ module lx_sched_mode
   logic to_write;
   logic to_read;
 
-  assign to_write = write_ready && ((write_count >= wm_high) || wbuf_full_any || !read_ready);
-  assign to_read  = read_ready && (!write_ready || ((write_count <= wm_low) && !wbuf_full_any));
+  assign to_write = write_ready && (aged_write || wbuf_full_any ||
+      (!aged_read && ((write_count >= wm_high) || !read_ready)));
+  assign to_read = read_ready && (!write_ready ||
+      (!wbuf_full_any && (aged_read || (!aged_write && (write_count <= wm_low)))));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -265,24 +265,54 @@ module lx_sched_chk
     end
   end
 
+  // Direction of the oldest ready entry over the age cap, by admission order
+  logic [DEPTH-1:0] aged_ready;
+  logic             oldest_found;
+  logic             oldest_write;
+  logic [     31:0] oldest_seq;
+
+  always_comb begin
+    oldest_found = 1'b0;
+    oldest_write = 1'b0;
+    oldest_seq   = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      aged_ready[i] = entry_valid[i] && (dep[i] == '0) && (wait_count[i] >= age_cap);
+      if (aged_ready[i] && (!oldest_found || (shadow_seq[i] < oldest_seq))) begin
+        oldest_found = 1'b1;
+        oldest_write = shadow_chunk[i].write;
+        oldest_seq   = shadow_seq[i];
+      end
+    end
+  end
+
+  logic aged_read_q;
+  logic aged_write_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      writes_q    <= '0;
-      writes_q2   <= '0;
-      wbuf_full_q <= 1'b0;
+      writes_q     <= '0;
+      writes_q2    <= '0;
+      wbuf_full_q  <= 1'b0;
+      aged_read_q  <= 1'b0;
+      aged_write_q <= 1'b0;
     end else begin
-      writes_q    <= writes;
-      writes_q2   <= writes_q;
-      wbuf_full_q <= |wbuf_full;
+      writes_q     <= writes;
+      writes_q2    <= writes_q;
+      wbuf_full_q  <= |wbuf_full;
+      aged_read_q  <= oldest_found && !oldest_write;
+      aged_write_q <= oldest_found && oldest_write;
     end
   end
 
   logic turn_to_write;
   logic turn_to_read;
 
-  // The write count reaches the mode two cycles late, the buffer flags one
-  assign turn_to_write = write_ready && ((writes_q2 >= wm_high) || wbuf_full_q || !read_ready);
-  assign turn_to_read  = read_ready && (!write_ready || ((writes_q2 <= wm_low) && !wbuf_full_q));
+  // The write count reaches the mode two cycles late, the buffer flags and
+  // the aged direction one
+  assign turn_to_write = write_ready && (aged_write_q || wbuf_full_q ||
+      (!aged_read_q && ((writes_q2 >= wm_high) || !read_ready)));
+  assign turn_to_read = read_ready && (!write_ready ||
+      (!wbuf_full_q && (aged_read_q || (!aged_write_q && (writes_q2 <= wm_low)))));
 
   // ---------------------------------------------------------------------------
   // Kept candidates and bank progress
@@ -315,7 +345,8 @@ module lx_sched_chk
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       issuing[b] = issue_valid && cand_valid[b] && (best[b].qidx == issue_qidx);
-      kept[b]    = cand_valid[b] && !issuing[b] && (!open_valid[b] || (open_row[b] == best[b].row));
+      kept[b]    = cand_valid[b] && !issuing[b] && (best[b].write == write_mode) &&
+          (!open_valid[b] || (open_row[b] == best[b].row));
     end
   end
 
@@ -332,6 +363,51 @@ module lx_sched_chk
           stall_count[b] <= '0;
         end else if (cand_valid[b] && !urgent_queued && (stall_count[b] != '1)) begin
           stall_count[b] <= stall_count[b] + STALL_W'(1'b1);
+        end
+      end
+    end
+  end
+
+  // Oldest entry of each bank. It counts the cycles it spends over the age cap
+  // while no queued entry is of an urgent port, and must issue within
+  // 2 x PROGRESS_SLACK of them: one kept candidate of its bank goes first,
+  // then its own PRE, ACT and column command.
+  logic [NUM_BANKS-1:0]              bank_has_entry;
+  logic [NUM_BANKS-1:0][  IDX_W-1:0] bank_oldest;
+  logic [NUM_BANKS-1:0][       31:0] bank_oldest_seq;
+  logic [NUM_BANKS-1:0][STALL_W-1:0] aged_count;
+  logic [  STALL_W-1:0]              aged_bound;
+
+  assign aged_bound = STALL_W'($unsigned(2 * PROGRESS_SLACK));
+
+  always_comb begin
+    bank_has_entry  = '0;
+    bank_oldest     = '0;
+    bank_oldest_seq = '0;
+    for (int k = 0; k < DEPTH; k++) begin
+      if (entry_valid[k]) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if ((shadow_chunk[k].bank == b[BANK_W-1:0]) &&
+              (!bank_has_entry[b] || (shadow_seq[k] < bank_oldest_seq[b]))) begin
+            bank_has_entry[b]  = 1'b1;
+            bank_oldest[b]     = k[IDX_W-1:0];
+            bank_oldest_seq[b] = shadow_seq[k];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aged_count <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (!bank_has_entry[b] || leaving[bank_oldest[b]]) begin
+          aged_count[b] <= '0;
+        end else if ((wait_count[bank_oldest[b]] >= age_cap) && !urgent_queued &&
+                     (aged_count[b] != '1)) begin
+          aged_count[b] <= aged_count[b] + STALL_W'(1'b1);
         end
       end
     end
@@ -431,6 +507,9 @@ module lx_sched_chk
 
       a_bank_progress :
       assert property (@(posedge clk) disable iff (!rst_n) stall_count[b] <= progress_bound);
+
+      a_bank_oldest :
+      assert property (@(posedge clk) disable iff (!rst_n) aged_count[b] <= aged_bound);
 
       a_cand_in_order :
       assert property (@(posedge clk) disable iff (!rst_n) cand_valid[b] |-> in_order(
