@@ -214,12 +214,12 @@ module tb_sched;
   logic   [NUM_BANKS-1:0]                open_valid;
   logic   [NUM_BANKS-1:0][ROW_MAX_W-1:0] open_row;
   logic   [NUM_BANKS-1:0][ROW_MAX_W-1:0] target_row;
-  int                                    busy            [NUM_BANKS];
-  int                                    delay           [NUM_BANKS];
+  int                                    busy              [NUM_BANKS];
+  int                                    delay             [NUM_BANKS];
   logic   [NUM_BANKS-1:0]                seen_valid;
   logic   [NUM_BANKS-1:0][   QIDX_W-1:0] seen_qidx;
   logic   [NUM_BANKS-1:0]                hold;
-  int                                    hold_left       [NUM_BANKS];
+  int                                    hold_left         [NUM_BANKS];
   int                                    stall_left;
   int                                    hold_rate = 0;
   int                                    stall_rate = 0;
@@ -229,12 +229,21 @@ module tb_sched;
   logic   [NUM_BANKS-1:0]                eager;
   bit                                    eager_on = 1'b1;
   longint                                force_at = -1;
+  int                                    turn_gap = 0;
+  bit                                    last_write = 1'b0;
+  longint                                last_column = 0;
 
   logic   [NUM_BANKS-1:0]                bank_ready;
   logic                                  issue_valid;
   logic   [   QIDX_W-1:0]                issue_qidx;
   int                                    issue_bank;
   int                                    issue_turn;
+
+  // A column command of the other direction than the last one needs
+  // turn_gap cycles without any column command
+  function automatic bit turn_free(bit write);
+    return (turn_gap == 0) || (write == last_write) || (cycle - last_column > turn_gap);
+  endfunction
 
   assign cand.open_valid  = open_valid;
   assign cand.open_row    = open_row;
@@ -247,7 +256,8 @@ module tb_sched;
         bank_ready[b] = cand.cand_valid[b] && (cycle == force_at);
       end else begin
         bank_ready[b] = cand.cand_valid[b] && !hold[b] && (busy[b] == 0) && open_valid[b] &&
-            (open_row[b] == cand.best[b].row) && (stall_left == 0) &&
+            (open_row[b] == cand.best[b].row) && (stall_left == 0) && turn_free(
+            cand.best[b].write) &&
             (eager[b] || (seen_valid[b] && (seen_qidx[b] == cand.best[b].qidx) && (delay[b] == 0)));
       end
     end
@@ -279,7 +289,11 @@ module tb_sched;
         hold_left[b] <= 0;
       end
     end else begin
-      if (issue_valid) issue_turn <= (issue_bank + 1) % NUM_BANKS;
+      if (issue_valid) begin
+        issue_turn  <= (issue_bank + 1) % NUM_BANKS;
+        last_write  <= cand.best[issue_bank].write;
+        last_column <= cycle;
+      end
       for (int b = 0; b < NUM_BANKS; b++) eager[b] <= eager_on && ($urandom_range(3) == 0);
 
       if (stall_left > 0) stall_left <= stall_left - 1;
@@ -716,6 +730,42 @@ module tb_sched;
     qos = '0;
   endtask
 
+  // A lone chunk of one direction in bank 0 beside a stream of hits of the
+  // other direction to the other banks, with a turnaround gap that the stream
+  // never leaves. The lone write has a read of its block behind it.
+  task automatic turnaround_case(bit lone_write);
+    int    limit = int'(age_cap) + (DEPTH + NUM_REQ) * SERVICE;
+    int    requester = lone_write ? 1 : 0;
+    int    lone;
+    int    after;
+    string kind;
+    if (lone_write) kind = "write";
+    else kind = "read";
+    turn_gap      = 3;
+    gen_bank_base = 1;
+    gen_banks     = NUM_BANKS - 1;
+    gen_rows      = 1;
+    gen_rate      = lone_write ? '{0, 0, 100, 0, 100, 0} : '{0, 0, 0, 100, 0, 100};
+    clocks(200);
+
+    lone = add_chunk(requester, 0, 0, 0, 1'b1, 1'b0, limit);
+    wait_admitted(requester, lone, limit);
+    if (lone_write) begin
+      after = add_chunk(0, 0, 0, 0, 1'b1, 1'b0, limit);
+      wait_issued(0, after, 2 * limit);
+      check(!recs[0][after].live, "read behind the lone write not issued");
+    end
+    wait_issued(requester, lone, 2 * limit);
+    check(!recs[requester][lone].live, $sformatf("lone %s not issued beside the stream", kind));
+
+    stop_traffic();
+    drain($sformatf("lone %s beside a turnaround", kind), 4000);
+    turn_gap      = 0;
+    gen_bank_base = 0;
+    gen_banks     = NUM_BANKS;
+    gen_rows      = 4;
+  endtask
+
   initial begin
     int               bound;
     int               lone;
@@ -768,6 +818,13 @@ module tb_sched;
 
     // QoS among entries over the age cap
     qos_aged_case();
+
+    // Aged entries of the other direction than a stream that leaves no turn
+    wm_high = 6'd20;
+    wm_low  = 6'd8;
+    age_cap = 10'd64;
+    turnaround_case(1'b1);
+    turnaround_case(1'b0);
 
     // R2, watermarks low and the age cap out of reach
     wm_high = 6'd2;
