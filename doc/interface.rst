@@ -401,18 +401,22 @@ testbench measures them only through the bounds stated.
   reach ``QUEUE.WM_HIGH``, when a port's write buffer is full or when no read
   can issue, and back to reads when writes fall to ``QUEUE.WM_LOW`` or no write
   can issue. Entries of an urgent port, entries over the age cap and entries
-  that an entry of the other direction waits for issue in either mode.
+  that an entry of the other direction waits for issue in either mode. The
+  oldest entry over the age cap that can issue turns the queue to its own
+  direction and holds it there until it issues, unless a port's write buffer
+  is full.
 * Open-page policy closes a row after ``PAGE.IDLE_CLOSE`` idle cycles (0 never
   closes on idle), or early when the bank's best candidate misses and no queued
   entry hits the open row.
 * A bank's candidate is kept while the bank is closed or open on the
-  candidate's row, until its column command. A candidate that misses the open
-  row is replaced when another entry outranks it.
+  candidate's row, until its column command, unless the oldest entry over the
+  age cap that can issue is of the other direction. A candidate that is not
+  kept is replaced when another entry outranks it.
 * Every queued chunk issues within a bound set by the age cap, the queue depth
   and the refresh and change activity, while no port is urgent. A port held
   urgent can delay the other ports without bound. Urgency that changes
   every cycle, or in any other pattern, cannot stall a bank, because a kept
-  candidate is never replaced.
+  candidate is replaced only for an entry over the age cap.
 * Row hit and the ``QOS`` level are not rank keys between entries over the age
   cap, which issue oldest first.
 

@@ -210,6 +210,20 @@ begin
          hazard_waiter(e);
 end;
 
+-- The oldest ready entry over the age cap is of kind k
+function aged_oldest(k : kind_t) : boolean;
+begin
+  for e : entry_t do
+    if ready(e) & queue[e].wait = AGE_CAP & queue[e].kind = k &
+       !exists i : entry_t do
+         ready(i) & queue[i].wait = AGE_CAP & older[i][e]
+       end then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
 -- A hazard candidate takes the registered rank of the entry waiting on it.
 function eff_rank(e : entry_t; var u : urg_t) : rank_t;
 var r : rank_t;
@@ -339,9 +353,12 @@ begin
   end;
 
   -- Select stage. A candidate is kept while its bank is closed or open on
-  -- its row, until its column command.
+  -- its row, until its column command, unless the oldest aged entry is of
+  -- the other direction.
   for b : bank_t do
     kept := cand[b].valid & !issued[b] &
+            !(cand[b].kind = RD & aged_oldest(WR)) &
+            !(cand[b].kind = WR & aged_oldest(RD)) &
             (!open_row[b].open | open_row[b].blk = cand[b].blk);
     if kept then
       n_queue[cand[b].entry].flight := true;
@@ -384,15 +401,19 @@ begin
 
   -- Read-write mode. A turn needs a ready entry in the new direction, and a
   -- full write buffer holds write mode below the low watermark, so the mode
-  -- does not flip every cycle.
+  -- does not flip every cycle. The oldest aged entry sets the mode unless a
+  -- write buffer is full.
   if mode = RD then
     if any_ready(WR) &
-       (writes() >= HIGH_WM | wbuf_full() | !any_ready(RD)) then
+       (aged_oldest(WR) | wbuf_full() |
+        (!aged_oldest(RD) & (writes() >= HIGH_WM | !any_ready(RD)))) then
       n_mode := WR;
     end;
   else
     if any_ready(RD) &
-       (!any_ready(WR) | (writes() <= LOW_WM & !wbuf_full())) then
+       (!any_ready(WR) |
+        (!wbuf_full() &
+         (aged_oldest(RD) | (!aged_oldest(WR) & writes() <= LOW_WM)))) then
       n_mode := RD;
     end;
   end;

@@ -145,6 +145,8 @@ module lx_sched
   assign open_row   = cand.open_row;
 
   logic                            write_mode;
+  logic                            aged_read;
+  logic                            aged_write;
   lx_rank_t [DEPTH-1:0]            rank;
   logic     [DEPTH-1:0]            hit;
   logic     [DEPTH-1:0]            live_dep;
@@ -164,7 +166,9 @@ module lx_sched
       .wbuf_full  (wbuf_full),
       .wm_high    (wm_high),
       .wm_low     (wm_low),
-      .write_mode (write_mode)
+      .write_mode (write_mode),
+      .aged_read  (aged_read),
+      .aged_write (aged_write)
   );
 
   lx_sched_rank #(
@@ -212,7 +216,8 @@ module lx_sched
       .rank       (rank),
       .issue_valid(issue_valid),
       .issue_qidx (issue_qidx),
-      .write_mode (write_mode),
+      .aged_read  (aged_read),
+      .aged_write (aged_write),
       .open_valid (open_valid),
       .open_row   (open_row),
       .cand_valid (cand_valid),

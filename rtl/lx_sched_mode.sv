@@ -20,7 +20,9 @@ module lx_sched_mode
     input logic [   QCNT_W-1:0]            wm_high,
     input logic [   QCNT_W-1:0]            wm_low,
 
-    output logic write_mode
+    output logic write_mode,
+    output logic aged_read,
+    output logic aged_write
 );
 
   // ---------------------------------------------------------------------------
@@ -76,8 +78,6 @@ module lx_sched_mode
   // turn an aged entry could wait for as long as the stream lasts.
   logic [DEPTH-1:0] aged;
   logic [DEPTH-1:0] oldest_aged;
-  logic             aged_read;
-  logic             aged_write;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin

@@ -19,7 +19,8 @@ module lx_sched_select
 
     input logic              issue_valid,
     input logic [QIDX_W-1:0] issue_qidx,
-    input logic              write_mode,
+    input logic              aged_read,
+    input logic              aged_write,
 
     input logic [NUM_BANKS-1:0]                open_valid,
     input logic [NUM_BANKS-1:0][ROW_MAX_W-1:0] open_row,
@@ -79,9 +80,10 @@ module lx_sched_select
   // column command. Otherwise a winner that follows a toggling urgency makes
   // the bank precharge and activate for each entry in turn without end.
   //
-  // A candidate of the other direction is not kept. Its column command waits
-  // for a turnaround gap that the stream on the other banks may never leave,
-  // and a kept one would block every entry of its bank for that long.
+  // While the oldest aged entry holds the mode, a candidate of the other
+  // direction is not kept. Its column command waits for a turnaround gap that
+  // the stream on the other banks may never leave, and a kept one would block
+  // the aged entry's bank for that long.
   lx_cand_t [BANKS-1:0] best_q;
   logic     [BANKS-1:0] valid_q;
   logic     [BANKS-1:0] hold;
@@ -90,7 +92,8 @@ module lx_sched_select
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       hold[b] = valid_q[b] && !(issue_valid && (issue_qidx == best_q[b].qidx)) &&
-          (best_q[b].write == write_mode) && (!open_valid[b] || (open_row[b] == best_q[b].row));
+          !(best_q[b].write ? aged_read : aged_write) &&
+          (!open_valid[b] || (open_row[b] == best_q[b].row));
       held[b] = best_q[b];
       held[b].rank = RANK_W'(rank[best_q[b].qidx[IDX_W-1:0]]);
     end

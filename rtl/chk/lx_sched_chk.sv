@@ -345,7 +345,7 @@ module lx_sched_chk
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       issuing[b] = issue_valid && cand_valid[b] && (best[b].qidx == issue_qidx);
-      kept[b]    = cand_valid[b] && !issuing[b] && (best[b].write == write_mode) &&
+      kept[b]    = cand_valid[b] && !issuing[b] && !(best[b].write ? aged_read_q : aged_write_q) &&
           (!open_valid[b] || (open_row[b] == best[b].row));
     end
   end
