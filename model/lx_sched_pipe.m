@@ -199,17 +199,6 @@ begin
   return r;
 end;
 
-function candidate(e : entry_t; var u : urg_t) : boolean;
-begin
-  if !ready(e) then
-    return false;
-  end;
-  return queue[e].kind = mode |
-         (u.on & queue[e].port = u.port) |
-         queue[e].wait = AGE_CAP |
-         hazard_waiter(e);
-end;
-
 -- The oldest ready entry over the age cap is of kind k
 function aged_oldest(k : kind_t) : boolean;
 begin
@@ -222,6 +211,24 @@ begin
     end;
   end;
   return false;
+end;
+
+function candidate(e : entry_t; var u : urg_t) : boolean;
+begin
+  if !ready(e) then
+    return false;
+  end;
+  -- While the oldest aged entry holds the mode, only its direction
+  if aged_oldest(RD) then
+    return queue[e].kind = RD;
+  end;
+  if aged_oldest(WR) then
+    return queue[e].kind = WR;
+  end;
+  return queue[e].kind = mode |
+         (u.on & queue[e].port = u.port) |
+         queue[e].wait = AGE_CAP |
+         hazard_waiter(e);
 end;
 
 -- A hazard candidate takes the registered rank of the entry waiting on it.

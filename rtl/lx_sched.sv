@@ -192,6 +192,8 @@ module lx_sched
       .open_valid (open_valid),
       .open_row   (open_row),
       .write_mode (write_mode),
+      .aged_read  (aged_read),
+      .aged_write (aged_write),
       .rank       (rank),
       .hit        (hit),
       .live_dep   (live_dep),

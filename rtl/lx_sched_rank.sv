@@ -30,6 +30,8 @@ module lx_sched_rank
     input logic [NUM_BANKS-1:0]                open_valid,
     input logic [NUM_BANKS-1:0][ROW_MAX_W-1:0] open_row,
     input logic                                write_mode,
+    input logic                                aged_read,
+    input logic                                aged_write,
 
     output lx_rank_t [DEPTH-1:0]            rank,
     output logic     [DEPTH-1:0]            hit,
@@ -143,14 +145,24 @@ module lx_sched_rank
   // ---------------------------------------------------------------------------
   // Eligibility
   // ---------------------------------------------------------------------------
+  // While the oldest aged entry holds the mode, only entries of its direction
+  // are eligible, urgent ones included. An urgent entry of the other direction
+  // would otherwise take the bank from it whenever its urgency returns.
   logic [DEPTH-1:0] eligible;
+  logic             aged_hold;
+
+  assign aged_hold = aged_read || aged_write;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       live_dep[i] = |dep[i];
-      eligible[i] = entry_valid[i] && !live_dep[i] &&
-          ((entry[i].write == write_mode) || rank_q[i].urgent || rank_q[i].over_cap ||
-           cross_mode_q[i]);
+      if (aged_hold) begin
+        eligible[i] = entry_valid[i] && !live_dep[i] && (entry[i].write == aged_write);
+      end else begin
+        eligible[i] = entry_valid[i] && !live_dep[i] &&
+            ((entry[i].write == write_mode) || rank_q[i].urgent || rank_q[i].over_cap ||
+             cross_mode_q[i]);
+      end
     end
   end
 
