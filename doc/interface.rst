@@ -404,7 +404,8 @@ testbench measures them only through the bounds stated.
   that an entry of the other direction waits for issue in either mode. The
   oldest entry over the age cap that can issue turns the queue to its own
   direction and holds it there until it issues, unless a port's write buffer
-  is full.
+  is full. Meanwhile only entries of that direction are candidates, those of
+  urgent ports included.
 * Open-page policy closes a row after ``PAGE.IDLE_CLOSE`` idle cycles (0 never
   closes on idle), or early when the bank's best candidate misses and no queued
   entry hits the open row.

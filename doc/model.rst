@@ -123,24 +123,30 @@ all registers are written at the end of the cycle. The stages are these:
   A column command retires its entry, clears its dependency column and frees
   the candidate register.
 * Select stage. A candidate is kept while its bank is closed or open on its
-  row, until its column command. Otherwise the registered winner of a bank
-  becomes its candidate if the winner is still valid and not in flight. The candidate is marked in flight,
-  and a candidate it replaces without issuing is released. Otherwise the bank
-  keeps its candidate.
+  row, until its column command, unless the oldest ready entry over the age
+  cap is of the other direction. Otherwise the
+  registered winner of a bank becomes its candidate if the winner is still
+  valid and not in flight. The candidate is marked in flight, and a candidate
+  it replaces without issuing is released. Otherwise the bank keeps its
+  candidate.
 * Rank stage. Per bank, the eligible entry of highest rank wins, the older on
   a tie, and is registered. Eligible entries are valid, have no live
   dependency and are in the current direction, or are of an urgent port, over
   the age cap, or waited on by a queued entry of the other direction. Entries
-  in flight take part. The rank keys are urgent port, over the age cap and row
-  hit against the registered open row, and row hit is not compared between
-  entries over the age cap. A waited-on entry of the other direction takes the
+  in flight take part. While the oldest ready entry over the age cap is of one
+  direction, only entries of that direction are eligible. The rank keys are
+  urgent port, over the age cap and row hit against the registered open row,
+  and row hit is not compared between entries over the age cap. A waited-on entry of the other direction takes the
   registered rank of the previous cycle of the entries waiting on it when that
   is higher.
-* Mode. The mode turns to write when a write is ready and queued writes reach
-  the high watermark, a port's write buffer is full or no read is ready. It
-  turns to read when a read is ready and no write is ready, or queued writes
-  are at or below the low watermark and no write buffer is full. Ready means
-  valid with no live dependency, in flight or not.
+* Mode. The mode turns to write when a write is ready and the oldest ready
+  entry over the age cap is a write, a port's write buffer is full, or no
+  entry over the cap is a read and queued writes reach the high watermark or
+  no read is ready. It turns to read when a read is ready and no write is
+  ready, or when no write buffer is full and either the oldest ready entry
+  over the cap is a read or no entry over the cap is a write and queued writes
+  are at or below the low watermark. Ready means valid with no live
+  dependency, in flight or not.
 * Admission. A chunk, if offered, takes a free entry. Its dependency row is the
   compare with every valid entry except the one issuing in this cycle, its age
   row marks every such entry older, and its column is cleared.
@@ -199,7 +205,9 @@ is the smallest form of the case of plan review finding R2.
 
 The admission arbiter and the QoS level are not modelled (every chunk can be
 offered in any cycle, and every port has one QoS level). Timing counters are
-replaced by holds, and every command otherwise takes one cycle. Idle and
+replaced by holds, and every command otherwise takes one cycle. The
+read-write turnaround of the channel is left out, so the model cannot show
+why a candidate of the other direction is not kept (decision 7). Idle and
 early row closing, refresh, the change sequencer and reset are left out. Rows
 close only for a candidate that misses. Data, slots and the reorder buffer are
 covered by the ordering model.
@@ -315,8 +323,16 @@ The models needed the decisions below, which the specification must state.
    the same ID is outstanding. Read data is written to the slot that the
    command names, in command order.
 7. A candidate is kept while its bank is closed or open on its row, until its
-   column command, whatever the winner (section 7.2). An entry is marked in
-   flight when it becomes its bank's candidate. The mark is cleared when
+   column command, whatever the winner (section 7.2). While the oldest ready
+   entry over the age cap is of the other direction, the candidate is not
+   kept, because its column command needs a turnaround gap that a stream of
+   that entry's direction on the other banks may never leave, and a kept one
+   would block the entry's bank for as long. Releasing every candidate of the
+   other direction instead brings back the stall of section 7.2 with a write
+   of the urgent port in read mode. Releasing only for the aged entry brings
+   it back with an urgent read beside an aged write in one bank, so only the
+   aged entry's direction is eligible while it holds the mode. An entry is
+   marked in flight when it becomes its bank's candidate. The mark is cleared when
    another winner replaces the candidate without a column command, and goes
    with the entry when it retires. The select stage never loads a winner that
    is in flight or no longer valid, and then keeps the bank's candidate.
@@ -332,7 +348,8 @@ The models needed the decisions below, which the specification must state.
     turn needs a ready entry in the new direction. A full write buffer turns
     the mode to write and holds write mode below the low watermark. A full
     write buffer whose writes all wait on reads leaves the mode as it is, and
-    those reads are candidates in either mode.
+    those reads are candidates in either mode. Otherwise the oldest ready
+    entry over the age cap sets the mode until it issues.
 12. A port's write buffer is full when every slot holds a write not yet
     issued. Whether a write not yet admitted counts must be stated.
 13. The slot arbiter issues column commands before ACT and, within one class,
