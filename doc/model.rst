@@ -269,7 +269,7 @@ target took 70 seconds with the compiles.
    Model            States       Rules fired   Time      Result
    ===============  ===========  ============  ========  ========
    lx_order         442,171      2,120,756     38 s      No error
-   lx_sched_pipe    356,521      4,006,345     21 s      No error
+   lx_sched_pipe    941,578      9,408,146     140 s     Bank bound fails
    ===============  ===========  ============  ========  ========
 
 Each model was also run once on a copy with one rule removed, to show that the
@@ -417,6 +417,19 @@ in that bank.
 :Seen: Its ACT loses the four-CK slot to bank 1's commands, which go first
    as column commands or as older candidates, and a bound of 5 fails.
 :Rule: Not changed. The bound is 8.
+
+7.6 Bank bound with the aged direction hold (open)
+--------------------------------------------------
+
+:Stimulus: Bank 0 has a kept candidate on a closed bank. Bank 0 is held in
+   two of every four cycles, and a new read to bank 1 is admitted, presented
+   and issued in each gap.
+:Expected: Bank 0 issues a column command within the bound.
+:Seen: In every cycle in which bank 0 is not held, its ACT loses the four-CK
+   slot to bank 1's column command, and the bound fails at 8, 12 and 16.
+:Rule: Not yet changed. The trace needs the column-before-ACT order of the
+   slot arbiter and a hold in every other cycle, and became reachable with the
+   aged direction hold of decision 11.
 
 7.4 Full write buffer with every write waiting on a read
 --------------------------------------------------------

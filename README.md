@@ -133,7 +133,7 @@ without failing it.
 | Item | Reason |
 |---|---|
 | `dvfs_corner` fails (hang) | In its last part, with refresh at four times the rate and both instances under load, the second change (point 1 to point 0) never reaches self-refresh on either instance. Admission stays stopped and the watchdog ends the test with 72 bursts pending. The follower's abort handling before the park was fixed (code review C1 and C2), and the remaining stall is not yet analysed |
-| `urgency_toggle` fails (hang) | A port whose `urgent_i` changes every cycle stalled a bank whose candidates alternate with it, and reads waited about 20,000 cycles against a bound of 3,296. The scheduler now keeps a bank's candidate until its column command, and the oldest entry over the age cap holds the read or write direction until it issues. Keeping the candidate alone had made `refresh_reads` fail on seeds 17 and 143, because an aged write kept in read mode never found a turnaround gap in the read stream and blocked its bank. The scheduler unit, model and proof pass on this revision, but the top-level tests have not yet been run on it, so the case stays listed |
+| `urgency_toggle` fails (hang) | A port whose `urgent_i` changes every cycle stalled a bank whose candidates alternate with it, and reads waited about 20,000 cycles against a bound of 3,296. The scheduler now keeps a bank's candidate until its column command, and the oldest entry over the age cap holds the read or write direction until it issues. Keeping the candidate alone had made `refresh_reads` fail on seeds 17 and 143, because an aged write kept in read mode never found a turnaround gap in the read stream and blocked its bank. The scheduler unit testbench and proof pass on this revision. The pipeline model fails its bank bound (model document, section 7.6), and the top-level tests have not yet been run on this revision, so the case stays listed |
 | `dvfs_overhead` fails | The idle slow-down from point 0 to point 1 costs 65.0 and 65.5 cycles of controller overhead against the target of 64. This is the second attempt (71.5 before the delay codes were loaded back to back). The other cases are 24.8 to 56.0 cycles |
 | `dvfs_refresh_limit` fails | Under full load with urgent ports the refresh debt reaches 27 of 32 at every point, and the test asks for 30 before it requests the change. The specification does not give the level at which refresh turns urgent, so the corner of a change requested at the postpone limit is not reached |
 | `dvfs_park_abort` fails | The drain-timeout sweep never lands a leader abort on the follower in its parking step, and the test fails on that reach check. The other steps are reached, with no descriptor write before pre-staging and no follower channel violation |
