@@ -269,7 +269,7 @@ target took 70 seconds with the compiles.
    Model            States       Rules fired   Time      Result
    ===============  ===========  ============  ========  ========
    lx_order         442,171      2,120,756     38 s      No error
-   lx_sched_pipe    941,578      9,408,146     140 s     Bank bound fails
+   lx_sched_pipe    777,824      7,411,186     149 s     Bank bound fails
    ===============  ===========  ============  ========  ========
 
 Each model was also run once on a copy with one rule removed, to show that the
