@@ -16,8 +16,9 @@ const
   HIGH_WM  : 2;
   LOW_WM   : 1;
   WB_SLOTS : 1;
-  RANK_MAX : 7;
-  LATE_MAX : 5;
+  RANK_MAX  : 7;
+  LATE_MAX  : 8;
+  STALL_MAX : 8;
 
 -- -----------------------------------------------------------------------------
 -- Types
@@ -100,6 +101,7 @@ var
   -- checker state
   full_read : array [port_t] of 0 .. 2;
   late      : 0 .. LATE_MAX + 1;
+  stall     : array [bank_t] of 0 .. STALL_MAX + 1;
 
 -- -----------------------------------------------------------------------------
 -- Combinational terms of the registered state
@@ -197,10 +199,31 @@ begin
   return r;
 end;
 
+-- The oldest ready entry over the age cap is of kind k
+function aged_oldest(k : kind_t) : boolean;
+begin
+  for e : entry_t do
+    if ready(e) & queue[e].wait = AGE_CAP & queue[e].kind = k &
+       !exists i : entry_t do
+         ready(i) & queue[i].wait = AGE_CAP & older[i][e]
+       end then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
 function candidate(e : entry_t; var u : urg_t) : boolean;
 begin
   if !ready(e) then
     return false;
+  end;
+  -- While the oldest aged entry holds the mode, only its direction
+  if aged_oldest(RD) then
+    return queue[e].kind = RD;
+  end;
+  if aged_oldest(WR) then
+    return queue[e].kind = WR;
   end;
   return queue[e].kind = mode |
          (u.on & queue[e].port = u.port) |
@@ -250,6 +273,7 @@ var
   four_ck   : boolean;
   two_ck    : boolean;
   first     : boolean;
+  kept      : boolean;
 begin
   n_queue := queue;
   n_older := older;
@@ -335,9 +359,17 @@ begin
     end;
   end;
 
-  -- Select stage
+  -- Select stage. A candidate is kept while its bank is closed or open on
+  -- its row, until its column command, unless the oldest aged entry is of
+  -- the other direction.
   for b : bank_t do
-    if win[b].valid & queue[win[b].entry].valid &
+    kept := cand[b].valid & !issued[b] &
+            !(cand[b].kind = RD & aged_oldest(WR)) &
+            !(cand[b].kind = WR & aged_oldest(RD)) &
+            (!open_row[b].open | open_row[b].blk = cand[b].blk);
+    if kept then
+      n_queue[cand[b].entry].flight := true;
+    elsif win[b].valid & queue[win[b].entry].valid &
        !queue[win[b].entry].flight then
       w := win[b].entry;
       if cand[b].valid & !issued[b] then
@@ -376,15 +408,19 @@ begin
 
   -- Read-write mode. A turn needs a ready entry in the new direction, and a
   -- full write buffer holds write mode below the low watermark, so the mode
-  -- does not flip every cycle.
+  -- does not flip every cycle. The oldest aged entry sets the mode unless a
+  -- write buffer is full.
   if mode = RD then
     if any_ready(WR) &
-       (writes() >= HIGH_WM | wbuf_full() | !any_ready(RD)) then
+       (aged_oldest(WR) | wbuf_full() |
+        (!aged_oldest(RD) & (writes() >= HIGH_WM | !any_ready(RD)))) then
       n_mode := WR;
     end;
   else
     if any_ready(RD) &
-       (!any_ready(WR) | (writes() <= LOW_WM & !wbuf_full())) then
+       (!any_ready(WR) |
+        (!wbuf_full() &
+         (aged_oldest(RD) | (!aged_oldest(WR) & writes() <= LOW_WM)))) then
       n_mode := RD;
     end;
   end;
@@ -414,6 +450,16 @@ begin
       elsif queue[e].wait = AGE_CAP & late <= LATE_MAX then
         late := late + 1;
       end;
+    end;
+  end;
+
+  -- Checker: cycles each bank has shown a candidate since its last column
+  -- command, leaving out the cycles in which it is held
+  for b : bank_t do
+    if issued[b] then
+      stall[b] := 0;
+    elsif cand[b].valid & !(h.on & h.bank = b) & stall[b] <= STALL_MAX then
+      stall[b] := stall[b] + 1;
     end;
   end;
 
@@ -505,6 +551,9 @@ begin
   end;
   for p : port_t do
     full_read[p] := 0;
+  end;
+  for b : bank_t do
+    stall[b] := 0;
   end;
   late := 0;
   mode := RD;
@@ -651,6 +700,11 @@ invariant "a candidate names a valid entry of its bank"
 
 invariant "progress: the oldest entry issues within the bound"
   late <= LATE_MAX;
+
+invariant "progress: a bank with a candidate issues within the bound"
+  forall b : bank_t do
+    stall[b] <= STALL_MAX
+  end;
 
 invariant "a full write buffer turns the mode to write"
   forall p : port_t do

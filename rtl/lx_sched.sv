@@ -150,6 +150,8 @@ module lx_sched
   assign open_row   = cand.open_row;
 
   logic                            write_mode;
+  logic                            aged_read;
+  logic                            aged_write;
   lx_rank_t [DEPTH-1:0]            rank;
   logic     [DEPTH-1:0]            hit;
   logic     [DEPTH-1:0]            live_dep;
@@ -163,10 +165,15 @@ module lx_sched
       .entry_valid(entry_valid),
       .entry_write(entry_write),
       .live_dep   (live_dep),
+      .age        (age),
+      .wait_count (wait_count),
+      .age_cap    (age_cap),
       .wbuf_full  (wbuf_full),
       .wm_high    (wm_high),
       .wm_low     (wm_low),
-      .write_mode (write_mode)
+      .write_mode (write_mode),
+      .aged_read  (aged_read),
+      .aged_write (aged_write)
   );
 
   lx_sched_rank #(
@@ -190,6 +197,8 @@ module lx_sched
       .open_valid (open_valid),
       .open_row   (open_row),
       .write_mode (write_mode),
+      .aged_read  (aged_read),
+      .aged_write (aged_write),
       .rank       (rank),
       .hit        (hit),
       .live_dep   (live_dep),
@@ -214,6 +223,10 @@ module lx_sched
       .rank       (rank),
       .issue_valid(issue_valid),
       .issue_qidx (issue_qidx),
+      .aged_read  (aged_read),
+      .aged_write (aged_write),
+      .open_valid (open_valid),
+      .open_row   (open_row),
       .cand_valid (cand_valid),
       .best       (best)
   );

@@ -30,6 +30,8 @@ module lx_sched_rank
     input logic [NUM_BANKS-1:0]                open_valid,
     input logic [NUM_BANKS-1:0][ROW_MAX_W-1:0] open_row,
     input logic                                write_mode,
+    input logic                                aged_read,
+    input logic                                aged_write,
 
     output lx_rank_t [DEPTH-1:0]            rank,
     output logic     [DEPTH-1:0]            hit,
@@ -68,8 +70,11 @@ module lx_sched_rank
     for (int i = 0; i < DEPTH; i++) begin
       own[i] = key_of(entry[i].port, entry[i].bank, entry[i].row, wait_count[i] >= age_cap);
     end
-    stage_key     = key_of(stage_port, stage_bank, stage_row, age_cap == '0);
-    stage_key.hit = stage_key.hit && !stage_key.over_cap;
+    stage_key = key_of(stage_port, stage_bank, stage_row, age_cap == '0);
+    if (stage_key.over_cap) begin
+      stage_key.hit = 1'b0;
+      stage_key.qos = '0;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -80,10 +85,12 @@ module lx_sched_rank
   // bit is never inherited, because an inherited hit outlives a closed row by
   // a cycle per link of the chain.
   //
-  // Entries over the age cap drop the hit bit and are ordered by QoS and age
-  // alone. With the hit bit, two of them in one bank on different rows can
-  // make the bank machine precharge and activate forever, as each row change
-  // reaches the ranks a few cycles after the candidate that caused it.
+  // Entries over the age cap drop the hit bit and the QoS level and are
+  // ordered by age alone. With the hit bit, two of them in one bank on
+  // different rows can make the bank machine precharge and activate forever,
+  // as each row change reaches the ranks a few cycles after the candidate that
+  // caused it. With the QoS level, a stream of a higher level to one bank can
+  // keep an entry of a lower level waiting past any bound.
   lx_rank_t [ DEPTH-1:0]            rank_q;
   logic     [ DEPTH-1:0]            hit_q;
   logic     [ DEPTH-1:0]            cross_mode_q;
@@ -108,6 +115,7 @@ module lx_sched_rank
 
       next_rank[i]     = own[i] | inherit[i];
       next_rank[i].hit = own[i].hit && !next_rank[i].over_cap;
+      if (next_rank[i].over_cap) next_rank[i].qos = '0;
     end
   end
 
@@ -137,14 +145,24 @@ module lx_sched_rank
   // ---------------------------------------------------------------------------
   // Eligibility
   // ---------------------------------------------------------------------------
+  // While the oldest aged entry holds the mode, only entries of its direction
+  // are eligible, urgent ones included. An urgent entry of the other direction
+  // would otherwise take the bank from it whenever its urgency returns.
   logic [DEPTH-1:0] eligible;
+  logic             aged_hold;
+
+  assign aged_hold = aged_read || aged_write;
 
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       live_dep[i] = |dep[i];
-      eligible[i] = entry_valid[i] && !live_dep[i] &&
-          ((entry[i].write == write_mode) || rank_q[i].urgent || rank_q[i].over_cap ||
-           cross_mode_q[i]);
+      if (aged_hold) begin
+        eligible[i] = entry_valid[i] && !live_dep[i] && (entry[i].write == aged_write);
+      end else begin
+        eligible[i] = entry_valid[i] && !live_dep[i] &&
+            ((entry[i].write == write_mode) || rank_q[i].urgent || rank_q[i].over_cap ||
+             cross_mode_q[i]);
+      end
     end
   end
 

@@ -137,7 +137,7 @@ without failing it.
 | Item | Reason |
 |---|---|
 | `dvfs_corner` fails (hang) | In its last part, with refresh at four times the rate and both instances under load, the second change (point 1 to point 0) never reaches self-refresh on either instance. Admission stays stopped and the watchdog ends the test with 72 bursts pending. The follower's abort handling before the park was fixed (code review C1 and C2), and the remaining stall is not yet analysed |
-| `urgency_toggle` fails (hang) | A port whose `urgent_i` changes every cycle stalls a bank whose candidates alternate with it. In the test, reads wait about 20,000 cycles against a bound of 3,296, until the toggling stops. A scheduler change that keeps a bank's candidate until its column command made this test pass, but `refresh_reads` then failed on seed 17 (the port checker saw 64 newer reads accepted while one read was still open), so the change was not taken |
+| `urgency_toggle` fails (hang) | A port whose `urgent_i` changes every cycle stalled a bank whose candidates alternate with it, and reads waited about 20,000 cycles against a bound of 3,296. The scheduler now keeps a bank's candidate until its column command, and the oldest entry over the age cap holds the read or write direction until it issues. Keeping the candidate alone had made `refresh_reads` fail on seeds 17 and 143, because an aged write kept in read mode never found a turnaround gap in the read stream and blocked its bank. The scheduler unit testbench and proof pass on this revision. The pipeline model fails its bank bound (model document, section 7.6), and the top-level tests have not yet been run on this revision, so the case stays listed |
 | `dvfs_overhead` fails | The idle slow-down from point 0 to point 1 costs 65.0 and 65.5 cycles of controller overhead against the target of 64. This is the second attempt (71.5 before the delay codes were loaded back to back). The other cases are 24.8 to 56.0 cycles |
 | `dvfs_refresh_limit` fails | Under full load with urgent ports the refresh debt reaches 27 of 32 at every point at x1, which is the urgent level that the specification now gives (section 6.1, margin 5). The test still asks for 30, and at x4 the stated level is 18, so the test has to ask for the stated level before the corner of a change requested at the postpone limit is shown |
 | `dvfs_park_abort` fails | The drain-timeout sweep never lands a leader abort on the follower in its parking step, and the test fails on that reach check. The other steps are reached, with no descriptor write before pre-staging and no follower channel violation |
@@ -150,4 +150,3 @@ without failing it.
 | Layout | Only `lx_refresh` has been laid out. The other units have not been laid out |
 | Gate-level simulation | `make gl-sim` has not been run to the end on this revision. Verilator converts the netlist and the testbench in about 20 minutes at a peak of 5 GB, and then compiles 258 C++ files, which took longer than the shared build machine allowed |
 | Port reorder-buffer proof is shallow | `formal-axi_port` is bounded to 12 cycles from reset, which reaches the first few visits only |
-| Scheduler testbench closing line | The scheduler testbench still ends with a pass line only, with no count of its checks |
