@@ -179,9 +179,33 @@ reproduced by a test before it was fixed.
      - Minor
      - Every unit testbench except the scheduler's closes with its counts of checks passed and failed, and ``make unit-<unit>`` fails on none passed
      - ``make unit``
-
    * - C6
      - ``dvfs_corner`` (seed 34) hangs in its last change at four times the refresh rate in per-bank mode. Both instances stay in the precharge step with admission stopped until the testbench watchdog ends the test
      - Serious
      - During a change the debt sits at the urgent level and an urgent REFPB follows every tREFI/32, which is shorter than tRFCpb, so PREA, REFAB, MRW and SRE never find a free slot. Refresh is now all-bank while the sequencer blocks
      - ``dvfs_corner`` top test, assertion ``a_step_bound`` in the sequencer checker
+   * - C7
+     - With ``PD_IDLE`` set, idle pull-in refresh kept power-down and self-refresh off until the debt reached the pull-in limit, so no PDE followed 2,000 idle cycles with ``PD_IDLE`` 40
+     - Serious
+     - Pull-in stops once an idle entry is due. Only due refresh and the refresh that self-refresh entry needs are raised, as in power-down
+     - Refresh unit test (entry-due checks), ``power_bursty``, ``power_wake``, ``power_mr`` and ``power_change`` top tests
+   * - C8
+     - The power-down and self-refresh requests ran from the ports' request and busy flags through the bank unit's issue logic into the sequencer's command register with no flop, missing setup by 238.7 ps at the slow corner
+     - Serious
+     - The entry requests are registered. An entry that races new work or a refresh is woken at once
+     - Assertion ``a_race_wake`` and cover point ``c_entry_raced`` in the refresh checker, refresh unit test, ``make synth``
+   * - C9
+     - The specification did not give the debt at which refresh turns urgent, so a change requested at the postpone limit could not be set up at the pins
+     - Moderate
+     - Interface specification section 6.1 gives the pull-in, spare, due and urgent levels and the urgency margin
+     - Refresh unit test (urgency-level checks), ``dvfs_refresh_limit`` and ``power_refresh_limits`` top tests
+   * - C10
+     - ``rst_n`` reached every flop unregistered, while the layout constraints time it as an input, so the full-size block could not meet it
+     - Serious
+     - ``rst_n`` is registered at the top and again at each unit's top, still synchronous. The top flop holds the ready, valid, handshake, command and DRAM reset outputs low from the first edge in reset. Checkers arm after two low samples of their unit's reset, and the AXI stability rules excuse a valid dropped by the master's own reset
+     - ``reset``, ``dvfs_reset_steps`` and ``dvfs_corner`` top tests, the testbench's reset-output monitor, ``make gl-reset``, ``make synth``
+   * - C11
+     - A delay-code request withdrawn by the controller's reset was counted as a protocol violation by the channel model
+     - Minor
+     - The model accepts a request withdrawn while ``rst_n`` is low or at the first sample after it, and still flags any other withdrawal
+     - Channel model unit test, ``dvfs_reset_steps`` top test
