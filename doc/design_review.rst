@@ -167,8 +167,8 @@ reproduced by a test before it was fixed.
    * - C3
      - A port whose urgency changes every cycle stalls a bank whose candidates alternate with it
      - Serious
-     - Not fixed. A candidate kept until its column command cured the stall but made ``refresh_reads`` fail on one seed, so it was not taken
-     - ``urgency_toggle`` top test (fails), scheduler pipeline model
+     - The select stage keeps a bank's candidate while its bank is closed or open on its row, until its column command, and entries over the age cap are ranked by age alone
+     - ``urgency_toggle`` top test (worst read 842 cycles against 3,296), scheduler unit cases, assertion ``a_bank_progress`` in the scheduler checker
    * - C4
      - The rows R6 and R10 and the second-reading rows of this document did not render
      - Minor
@@ -177,7 +177,7 @@ reproduced by a test before it was fixed.
    * - C5
      - Unit testbenches closed with a pass line only, so a testbench that checked nothing passed
      - Minor
-     - Every unit testbench except the scheduler's closes with its counts of checks passed and failed, and ``make unit-<unit>`` fails on none passed
+     - Every unit testbench closes with its counts of checks passed and failed, and ``make unit-<unit>`` fails on none passed
      - ``make unit``
    * - C6
      - ``dvfs_corner`` (seed 34) hangs in its last change at four times the refresh rate in per-bank mode. Both instances stay in the precharge step with admission stopped until the testbench watchdog ends the test
@@ -209,3 +209,8 @@ reproduced by a test before it was fixed.
      - Minor
      - The model accepts a request withdrawn while ``rst_n`` is low or at the first sample after it, and still flags any other withdrawal
      - Channel model unit test, ``dvfs_reset_steps`` top test
+   * - C12
+     - With C3's kept candidate, ``refresh_reads`` (seeds 17 and 143) left a read open while 64 newer reads of its port were accepted. An aged write kept as a bank's candidate in read mode never found a turnaround gap in the read stream of the other banks, so it blocked its bank
+     - Serious
+     - The oldest ready entry over the age cap turns the mode to its direction and holds it until it issues, a full write buffer still first. While it holds, only entries of its direction are eligible, and a kept candidate of the other direction is released
+     - Scheduler unit cases (a lone write and a lone read beside a stream with no turnaround gap), assertion ``a_bank_oldest``, ``refresh_reads`` top test and its regression seeds

@@ -32,5 +32,6 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-export CORE_UTILIZATION   ?= 45
+# The sequencer has more pins than the perimeter of a 45 % core holds
+export CORE_UTILIZATION   ?= $(if $(filter lx_fsc_flat,$(LX_UNIT)),20,45)
 export PLACE_DENSITY      ?= 0.55

@@ -54,7 +54,7 @@ The commands below run from the repository root.
 | `make gl-sim` | The synthesized netlist with the platform's cell models in Verilator, one short random test at 3200 MT/s with refresh (not run in CI) |
 | `make gl-reset` | The synthesized netlist started from X in Icarus, every control output known after the specification's minimum reset (not run in CI) |
 
-Every unit testbench except the scheduler's closes with one line
+Every unit testbench closes with one line
 `<unit>: N passed, M failed`, followed by `TEST PASSED` when no check failed
 and at least one passed. `make unit-<unit>` fails on `TEST FAILED`, on a
 failed count above zero and on none passed.
@@ -92,7 +92,8 @@ machine here, so `make pnr` lays out each unit on its own from one
 `syn/config.mk` and one `syn/lx_dmc.sdc`. A hand-written wrapper in `syn/`
 turns each unit's interface ports into flat ports. The units are laid out in
 order of size: refresh, sequencer, PHY interface, one AXI port (the three are
-identical), tables, bank machines and scheduler. The port budgets assume a
+identical), tables, bank machines and scheduler. The sequencer's core is set to
+20 % utilization, because its pins do not fit the perimeter of a 45 % core. The port budgets assume a
 flop on one side of every path between units, so a path that crosses units
 without one is timed only by `make synth`.
 
@@ -114,12 +115,14 @@ Each names the make target that measured it.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Random 64-byte reads, three ports, eight banks, 3200 MT/s, refresh on | at least 70 % | 79.7 %, mean ACT gap 20.1 CK | `make top-util_rd` |
-| 2:1 read-write mix | at least 60 % | 67.4 %, mean ACT gap 22.3 CK | `make top-util_mix` |
+| 2:1 read-write mix | at least 60 % | 70.2 %, mean ACT gap 22.1 CK | `make top-util_mix` |
 | Sequential streams | at least 90 % | 99.0 % | `make top-util_seq` |
-| Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 24.8 to 65.5 cycles. The idle slow-down (65.0 and 65.5) misses | `make top-dvfs_overhead` |
+| Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 31.8 to 65.5 cycles. The idle slow-down (65.0 and 65.5) misses | `make top-dvfs_overhead` |
 | 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,585 and 29,753 reads, 29,369 and 29,069 writes checked on the two instances, no error | `make top-dvfs_1000` |
-| Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | 3,250 cells, +352.8 ps setup, +7.2 ps hold, 6,795 um, 0 violations | `make pnr PNR_UNITS=lx_refresh_flat` |
-| Cells after synthesis of the whole block | none | 188,785 with 12 `fakeregfile_64x64` macros | `make synth` |
+| Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | 3,250 cells, +352.8 ps setup, +7.2 ps hold, 6,795 um, 0 violations (before the reset register and the power-state changes) | `make pnr PNR_UNITS=lx_refresh_flat` |
+| Layout of `lx_fsc`, same figures | no negative slack, no DRC | 3,988 cells, +571.9 ps setup, +12.8 ps hold, 14,130 um, 0 violations | `make pnr PNR_UNITS=lx_fsc_flat` |
+| Layout of `lx_phyif`, same figures | no negative slack, no DRC | 19,243 cells, +414.8 ps setup, +11.6 ps hold, 74,414 um, 0 violations (before the reset register) | `make pnr PNR_UNITS=lx_phyif_flat` |
+| Cells after synthesis of the whole block, with the reset tree and the registered power-state requests, before the scheduler and refresh fixes of code review C6 and C12 | none | 188,785 with 12 `fakeregfile_64x64` macros | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +499.6 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
 | Worst hold slack, fast corner, same netlist | 0 ps or more | -23.6 ps (see the known issues) | `make synth` |
 | Netlist started from X in Icarus, `rst_n` low for two cycles | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported | `make gl-reset` |
@@ -136,17 +139,16 @@ without failing it.
 
 | Item | Reason |
 |---|---|
-| `dvfs_corner` fails (hang) | In its last part, with refresh at four times the rate and both instances under load, the second change (point 1 to point 0) never reaches self-refresh on either instance. Admission stays stopped and the watchdog ends the test with 72 bursts pending. The follower's abort handling before the park was fixed (code review C1 and C2), and the remaining stall is not yet analysed |
-| `urgency_toggle` fails (hang) | A port whose `urgent_i` changes every cycle stalled a bank whose candidates alternate with it, and reads waited about 20,000 cycles against a bound of 3,296. The scheduler now keeps a bank's candidate until its column command, and the oldest entry over the age cap holds the read or write direction until it issues. Keeping the candidate alone had made `refresh_reads` fail on seeds 17 and 143, because an aged write kept in read mode never found a turnaround gap in the read stream and blocked its bank. The scheduler unit testbench and proof pass on this revision. The pipeline model fails its bank bound (model document, section 7.6), and the top-level tests have not yet been run on this revision, so the case stays listed |
-| `dvfs_overhead` fails | The idle slow-down from point 0 to point 1 costs 65.0 and 65.5 cycles of controller overhead against the target of 64. This is the second attempt (71.5 before the delay codes were loaded back to back). The other cases are 24.8 to 56.0 cycles |
-| `dvfs_refresh_limit` fails | Under full load with urgent ports the refresh debt reaches 27 of 32 at every point at x1, which is the urgent level that the specification now gives (section 6.1, margin 5). The test still asks for 30, and at x4 the stated level is 18, so the test has to ask for the stated level before the corner of a change requested at the postpone limit is shown |
-| `dvfs_park_abort` fails | The drain-timeout sweep never lands a leader abort on the follower in its parking step, and the test fails on that reach check. The other steps are reached, with no descriptor write before pre-staging and no follower channel violation |
-| `dvfs_reset_steps` fails | Every step is reached and every bring-up works, but the channel model counts a delay-code request withdrawn by the reset as a violation. The specification lets a reset withdraw it, so the model is at fault |
-| `power_bursty` fails on regression seed 181 | In one power-down gap the posted writes of the burst are still draining to a single bank when the test checks for PDE, so the channel was never idle for PD_IDLE cycles. The test times the gap from the last AXI response rather than from the end of the traffic at the pins |
-| `power_change` fails | The test counts the power-down or self-refresh entry that it waited for before the request as an entry during the change. The power-step recorder, the cycle counter and the test thread run on the same clock edge, so that entry can be stamped one cycle after the request. The channel trace shows one wake and one SRE between the request and the acknowledge |
-| `power_refresh_limits` fails | With POSTPONE 16 the test asks for a debt of 8 at every rate. The design reaches the levels of the specification (section 6.1) at every rate, for example 2 under load and 1 in power-down at x4, where the margin is 14 units. The margin grows to 19 units at 400 MT/s and x4, because it counts a change's self-refresh exit and divides by a power of two not above the interval, so little postponement is left at x4 unless POSTPONE is raised |
-| Coverage (`make coverage`) | Built but never run to completion, so the 90 % line and branch figures and the cover points are not shown to be met. It is not in CI. Only the refresh, bank and port unit runs were measured (testbench document, Coverage) |
+| `dvfs_overhead` fails | The idle slow-down from point 0 to point 1 costs 65.0 and 65.5 cycles of controller overhead against the target of 64. This is the second attempt (71.5 before the delay codes were loaded back to back), so the miss is listed with its best figure. The other cases are 31.8 to 56.0 cycles |
+| Coverage is not in CI | `make coverage` last ran on the revision before the power-state, reset-tree and scheduler fixes. It gave 98.8 % of line points and 99.0 % of branch points, and 15 of 192 cover points were never hit: the five abort causes of a standalone instance, and ten port cover-group bins from a sampling fault that has since been fixed but not measured again. Its top-level build took about an hour on the shared machine, so it was not added to CI |
 | Hold at the fast corner | The synthesized netlist misses hold by 23.6 ps where a reorder-buffer slot flop drives the read address of its register-file macro directly, against the macro's 50 ps hold time. `make synth` repairs setup only, so the layout flow must add delay on these paths |
-| Layout | Only `lx_refresh` has been laid out. The other units have not been laid out |
-| Gate-level simulation | `make gl-sim` has not been run to the end on this revision. Verilator converts the netlist and the testbench in about 20 minutes at a peak of 5 GB, and then compiles 258 C++ files, which took longer than the shared build machine allowed |
+| Layout | The refresh unit, the sequencer and the PHY interface have been laid out (the refresh unit and the PHY interface on earlier revisions). The ports, the tables, the bank machines and the scheduler have not |
+| Gate-level simulation | `make gl-sim` has not been run to the end. Verilator converts the netlist and the testbench in about 20 minutes at a peak of 5 GB, and then compiles 258 C++ files, which took longer than the shared build machine allowed |
 | Port reorder-buffer proof is shallow | `formal-axi_port` is bounded to 12 cycles from reset, which reaches the first few visits only |
+| Scheduler pipeline model | `make model` fails the bank bound of the pipeline model (model document, section 7.6). Its environment holds one bank in two of every four cycles, and in each gap another bank's column command takes the four-CK slot ahead of that bank's ACT. The RTL's own bound (`a_bank_progress`) has not fired in any test |
+| Scheduler waits | An aged read can still wait behind a port whose write buffer stays full, because the full-buffer turn comes first. An urgent entry of the other direction waits while an aged entry holds the mode (interface specification, section 5) |
+| Late bank candidate | A candidate that changes in the cycle before a due row-hit read delays it by two cycles (24 CK instead of 16). The bank unit test therefore measures its row-hit gaps only after twice the age cap |
+| Refresh margin at x4 | The urgency margin of section 6.1 is 14 units at x4 and 3200 MT/s and 19 at x4 and 400 MT/s, so little or no postponement is left at x4 unless POSTPONE is raised. The margin also counts a change's self-refresh exit, which the catch-up already covers |
+| Unbounded waits in a change | After go the leader waits for the follower's done with no limit, because the specification lets a late done complete the change. The sequence steps have no timeout of their own, and `a_step_bound` in the sequencer checker catches a stalled step in simulation only |
+| Untested corners | A firmware MR command at x4 in per-bank mode under sustained load, and a reset while the channel is in power-down or self-refresh, have no top-level test. `power_bursty` times its idle gap from the last AXI response rather than from the last data at the pins, so it failed on seed 181 on an earlier revision. `dvfs_park_abort` counts an SRE that appears after the abort as an abort in the parking step, and cannot tell it from a pending SRE that should have been withdrawn |
+| Mutant table | Rows M07, M10, M14, M18, M22, M25 and M29 are found by their text only, and the text of M14 matches two lines |
