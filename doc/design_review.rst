@@ -71,27 +71,27 @@ The findings of the first review are listed below.
      - Refresh debt passes its limit around a change
      - Serious
      - Refresh at its limit outranks sequence commands, and REFAB brings the debt to the limit less eight
-     - ``dvfs_refresh_limit`` (fails, the debt reaches 27 of 32 under load where the test asks for 30)
+     - ``dvfs_refresh_limit`` (each change requested at the urgent level of interface specification section 6.1, at x1 and x4, with the catch-up REFAB counted), ``dvfs_corner``
    * - R10
      - The rank stage did a 32-way rank and select in one 2.5 ns cycle
      - Serious
      - Separate rank and select stages
-     - ``make synth``
+     - ``make synth``: the worst setup slack of the whole block at the slow corner is +471.9 ps, on a path outside the scheduler
    * - R11
      - The slot-arbiter loop could not close in one cycle
      - Serious
      - One four-CK and one two-CK command a cycle, with allowed flags computed a cycle ahead
-     - ``make synth``
+     - ``make synth``: the worst setup slack of the whole block at the slow corner is +471.9 ps, on a path outside the bank unit
    * - R12
      - The overhead figure rested on a drain exclusion that the testbench could not observe
      - Serious
      - Overhead measured at the ports from the later of the request and the last drained data beat
-     - ``dvfs_overhead`` top test (fails, 65.5 cycles for the idle slow-down)
+     - ``dvfs_overhead`` top test (fails on the idle slow-down, 65.5 cycles against 64, a listed miss)
    * - R13
      - Six 64 x 128 arrays as flops would be about 100,000 cells
      - Serious
      - Two 64 x 64 register-file macros per array through ``lx_ram_1r1w``
-     - ``make synth`` and the RAM model in every simulation
+     - ``make synth``: 191,070 cells with 12 ``fakeregfile_64x64`` macros, and the RAM model in every simulation
    * - R14
      - The BL16 random-stream limit was stated as 80 %
      - Minor

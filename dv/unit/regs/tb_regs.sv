@@ -43,6 +43,16 @@ module tb_regs;
     else passed++;
   endfunction
 
+  // Watchdog
+  // A handshake that never completes would otherwise hang the run, as a
+  // planted fault in the delay-code command did. A full run takes about
+  // 2,000 cycles.
+  initial begin
+    repeat (200_000) @(posedge clk);
+    fail("watchdog");
+    finish_test();
+  end
+
   // ---------------------------------------------------------------------------
   // Register block with stand-ins for the sequencer and the PHY
   // ---------------------------------------------------------------------------

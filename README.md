@@ -118,12 +118,12 @@ Each names the make target that measured it.
 | 2:1 read-write mix | at least 60 % | 70.2 %, mean ACT gap 22.1 CK | `make top-util_mix` |
 | Sequential streams | at least 90 % | 99.0 % | `make top-util_seq` |
 | Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 31.8 to 65.5 cycles. The idle slow-down (65.0 and 65.5) misses | `make top-dvfs_overhead` |
-| 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,585 and 29,753 reads, 29,369 and 29,069 writes checked on the two instances, no error | `make top-dvfs_1000` |
-| Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | 3,250 cells, +352.8 ps setup, +7.2 ps hold, 6,795 um, 0 violations (before the reset register and the power-state changes) | `make pnr PNR_UNITS=lx_refresh_flat` |
+| 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,573 and 29,748 reads, 29,370 and 29,068 writes checked on the two instances, no error | `make top-dvfs_1000` |
+| Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | 3,444 cells, +675.0 ps setup, +8.2 ps hold, 7,207 um, 0 violations | `make pnr PNR_UNITS=lx_refresh_flat` |
 | Layout of `lx_fsc`, same figures | no negative slack, no DRC | 3,988 cells, +571.9 ps setup, +12.8 ps hold, 14,130 um, 0 violations | `make pnr PNR_UNITS=lx_fsc_flat` |
 | Layout of `lx_phyif`, same figures | no negative slack, no DRC | 19,243 cells, +414.8 ps setup, +11.6 ps hold, 74,414 um, 0 violations (before the reset register) | `make pnr PNR_UNITS=lx_phyif_flat` |
-| Cells after synthesis of the whole block, with the reset tree and the registered power-state requests, before the scheduler and refresh fixes of code review C6 and C12 | none | 188,785 with 12 `fakeregfile_64x64` macros | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +499.6 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
+| Cells after synthesis of the whole block | none | 191,070 with 12 `fakeregfile_64x64` macros | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +471.9 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
 | Worst hold slack, fast corner, same netlist | 0 ps or more | -23.6 ps (see the known issues) | `make synth` |
 | Netlist started from X in Icarus, `rst_n` low for two cycles | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported | `make gl-reset` |
 
@@ -142,7 +142,7 @@ without failing it.
 | `dvfs_overhead` fails | The idle slow-down from point 0 to point 1 costs 65.0 and 65.5 cycles of controller overhead against the target of 64. This is the second attempt (71.5 before the delay codes were loaded back to back), so the miss is listed with its best figure. The other cases are 31.8 to 56.0 cycles |
 | Coverage is not in CI | `make coverage` last ran on the revision before the power-state, reset-tree and scheduler fixes. It gave 98.8 % of line points and 99.0 % of branch points, and 15 of 192 cover points were never hit: the five abort causes of a standalone instance, and ten port cover-group bins from a sampling fault that has since been fixed but not measured again. Its top-level build took about an hour on the shared machine, so it was not added to CI |
 | Hold at the fast corner | The synthesized netlist misses hold by 23.6 ps where a reorder-buffer slot flop drives the read address of its register-file macro directly, against the macro's 50 ps hold time. `make synth` repairs setup only, so the layout flow must add delay on these paths |
-| Layout | The refresh unit, the sequencer and the PHY interface have been laid out (the refresh unit and the PHY interface on earlier revisions). The ports, the tables, the bank machines and the scheduler have not |
+| Layout | The refresh unit, the sequencer and the PHY interface have been laid out (the PHY interface on the revision before the reset register). The ports, the tables, the bank machines and the scheduler have not |
 | Gate-level simulation | `make gl-sim` has not been run to the end. Verilator converts the netlist and the testbench in about 20 minutes at a peak of 5 GB, and then compiles 258 C++ files, which took longer than the shared build machine allowed |
 | Port reorder-buffer proof is shallow | `formal-axi_port` is bounded to 12 cycles from reset, which reaches the first few visits only |
 | Scheduler pipeline model | `make model` fails the bank bound of the pipeline model (model document, section 7.6). Its environment holds one bank in two of every four cycles, and in each gap another bank's column command takes the four-CK slot ahead of that bank's ACT. The RTL's own bound (`a_bank_progress`) has not fired in any test |
