@@ -102,18 +102,13 @@ module lx_axi_port_chk
 );
 
   // Checker reset
-  // The unit's reset flop starts random, so a single low sample proves
-  // nothing. Checking starts once it has been low at two edges in a row.
-  logic low_seen = 1'b0;
-  logic armed = 1'b0;
   logic rst_n;
 
-  always @(posedge clk) begin
-    low_seen <= !unit_rst_n;
-    if (!unit_rst_n && low_seen) armed <= 1'b1;
-  end
-
-  assign rst_n = unit_rst_n && armed;
+  lx_chk_arm u_arm (
+      .clk       (clk),
+      .unit_rst_n(unit_rst_n),
+      .rst_n     (rst_n)
+  );
 
   localparam int CAP_W = ROW_W + 14;
   localparam int TRACK = 64;

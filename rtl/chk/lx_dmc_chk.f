@@ -1,3 +1,4 @@
+rtl/chk/lx_chk_arm.sv
 rtl/chk/lx_axi_port_chk.sv
 rtl/chk/lx_sched_chk.sv
 rtl/chk/lx_bank_chk.sv

@@ -13,5 +13,6 @@ rtl/lx_axi_port_wchunk.sv
 rtl/lx_axi_port_rsplit.sv
 rtl/lx_axi_port_rob.sv
 rtl/lx_axi_port.sv
+rtl/chk/lx_chk_arm.sv
 rtl/chk/lx_axi_port_chk.sv
 dv/unit/axi_port/tb_axi_port.sv

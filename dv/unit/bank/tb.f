@@ -10,5 +10,6 @@ rtl/lx_bank_machine.sv
 rtl/lx_bank_pick.sv
 rtl/lx_bank_issue.sv
 rtl/lx_bank.sv
+rtl/chk/lx_chk_arm.sv
 rtl/chk/lx_bank_chk.sv
 dv/unit/bank/tb_bank.sv

@@ -10,6 +10,7 @@ rtl/lx_fsc_cmd.sv
 rtl/lx_fsc_init.sv
 rtl/lx_fsc_chg.sv
 rtl/lx_fsc.sv
+rtl/chk/lx_chk_arm.sv
 rtl/chk/lx_fsc_chk.sv
 dv/unit/fsc/fsc_env.sv
 dv/unit/fsc/fsc_device.sv

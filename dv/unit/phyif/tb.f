@@ -8,5 +8,6 @@ rtl/lx_dly_if.sv
 rtl/lx_phyif_wr.sv
 rtl/lx_phyif_rd.sv
 rtl/lx_phyif.sv
+rtl/chk/lx_chk_arm.sv
 rtl/chk/lx_phyif_chk.sv
 dv/unit/phyif/tb_phyif.sv

@@ -6,6 +6,7 @@ rtl/lx_optab_tab.sv
 rtl/lx_optab_dly.sv
 rtl/lx_optab_regs.sv
 rtl/lx_optab.sv
+rtl/chk/lx_chk_arm.sv
 rtl/chk/lx_optab_chk.sv
 dv/unit/regs/regs_dpi.c
 dv/unit/regs/tb_regs.sv

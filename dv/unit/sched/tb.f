@@ -10,5 +10,6 @@ rtl/lx_sched_rank.sv
 rtl/lx_sched_mode.sv
 rtl/lx_sched_select.sv
 rtl/lx_sched.sv
+rtl/chk/lx_chk_arm.sv
 rtl/chk/lx_sched_chk.sv
 dv/unit/sched/tb_sched.sv
