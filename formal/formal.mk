@@ -25,11 +25,15 @@ formal-fsc:
 	@grep "summary: engine" $(BUILD)/formal/fsc/logfile.txt
 
 # Reorder-buffer order, loss and duplication at four slots and two IDs,
-# bounded to 12 cycles from reset (abc bmc3), about 4 minutes here. abc pdr
-# did not close it in 25 minutes, and each cycle past 12 costs many more.
+# unbounded by induction over 4 steps (smtbmc bitwuzla). The cover run must reach
+# a beat of the later visit after every slot has been allocated twice.
 formal-axi_port:
 	@mkdir -p $(BUILD)/formal
-	cd formal/axi_port && sby -f -d $(abspath $(BUILD))/formal/axi_port lx_axi_port_rob.sby > /dev/null || \
+	cd formal/axi_port && sby -f -d $(abspath $(BUILD))/formal/axi_port lx_axi_port_rob.sby prove > /dev/null || \
 	  { tail -20 $(abspath $(BUILD))/formal/axi_port/logfile.txt; exit 1; }
 	@grep -q "^PASS" $(BUILD)/formal/axi_port/status
-	@grep "summary: engine" $(BUILD)/formal/axi_port/logfile.txt
+	@grep "summary: engine\|summary: successful" $(BUILD)/formal/axi_port/logfile.txt
+	cd formal/axi_port && sby -f -d $(abspath $(BUILD))/formal/axi_port_cover lx_axi_port_rob.sby cover > /dev/null || \
+	  { tail -20 $(abspath $(BUILD))/formal/axi_port_cover/logfile.txt; exit 1; }
+	@grep -q "^PASS" $(BUILD)/formal/axi_port_cover/status
+	@grep "summary: .*reached cover" $(BUILD)/formal/axi_port_cover/logfile.txt

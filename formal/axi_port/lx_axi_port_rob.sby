@@ -1,10 +1,16 @@
+[tasks]
+prove
+cover
+
 [options]
-mode bmc
-depth 12
-timeout 1500
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 30
+timeout 900
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
 read_slang --top lx_axi_port_rob_formal lx_pkg.sv lx_rret_if.sv lx_ram_1r1w.sv lx_axi_port_fifo.sv lx_axi_port_rob.sv lx_axi_port_rob_formal.sv

@@ -6,7 +6,9 @@ module lx_axi_port_chk
   import lx_pkg::*;
 #(
     parameter int PORT  = 0,
-    parameter int ROW_W = ROW_MAX_W
+    parameter int ROW_W = ROW_MAX_W,
+
+    localparam int ROB_IDS = 1 << AXI_ID_W
 ) (
     input logic clk,
     input logic rst_in_n,
@@ -95,6 +97,19 @@ module lx_axi_port_chk
     input logic [BUF_ADDR_W-1:0] rob_ram_rd_index,
     input logic                  rob_ram_wr,
     input logic [BUF_ADDR_W-1:0] rob_ram_wr_index,
+    input logic [ NUM_SLOTS-1:0] rob_head,
+    input logic [ NUM_SLOTS-1:0] rob_has_next,
+    input logic [    SLOT_W-1:0] rob_next           [NUM_SLOTS],
+    input logic [  AXI_ID_W-1:0] rob_id             [NUM_SLOTS],
+    input logic [   ROB_IDS-1:0] rob_listed,
+    input logic [    SLOT_W-1:0] rob_tail           [  ROB_IDS],
+    input logic                  rob_active,
+    input logic                  rob_in_burst,
+    input logic [  AXI_ID_W-1:0] rob_cur_id,
+    input logic                  rob_pick_valid,
+    input logic [    SLOT_W-1:0] rob_pick_slot,
+    input logic                  rob_read,
+    input logic [           1:0] rob_out_count,
 
     // Status
     input logic busy_o,
@@ -323,6 +338,105 @@ module lx_axi_port_chk
   a_busy_reads :
   assert property (@(posedge clk) disable iff (!rst_n) (|rob_out_q) || rd_valid || wr_valid |->
       busy_o);
+
+  // ---------------------------------------------------------------------------
+  // Reorder-buffer lists and return engine, as in the port proof
+  // ---------------------------------------------------------------------------
+  // The held slots of an ID form one list from its head to its tail. The
+  // checker keeps each held slot's place in its list to rule out a cycle.
+  logic [   SLOT_W-1:0] rob_rank_q   [NUM_SLOTS];
+  logic [     SLOT_W:0] rob_id_count [  ROB_IDS];
+  logic [NUM_SLOTS-1:0] rob_head_bad;
+  logic [NUM_SLOTS-1:0] rob_rank_bad;
+  logic [NUM_SLOTS-1:0] rob_link_bad;
+  logic [  ROB_IDS-1:0] rob_tail_bad;
+
+  always_comb begin
+    for (int i = 0; i < ROB_IDS; i++) begin
+      rob_id_count[i] = '0;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        if (rob_used[s] && (rob_id[s] == i[AXI_ID_W-1:0])) rob_id_count[i] += 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      if (rob_pop && rob_used[s] && (s[SLOT_W-1:0] != rob_pop_slot) &&
+          (rob_id[s] == rob_id[rob_pop_slot])) begin
+        rob_rank_q[s] <= rob_rank_q[s] - 1'b1;
+      end
+    end
+    if (rob_alloc) begin
+      rob_rank_q[rob_alloc_slot] <= SLOT_W'(rob_id_count[rob_alloc_id] -
+          (SLOT_W + 1)'(rob_pop && (rob_id[rob_pop_slot] == rob_alloc_id)));
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      rob_head_bad[s] = rob_used[s] && (rob_head[s] != (rob_rank_q[s] == '0));
+      rob_rank_bad[s] = rob_used[s] &&
+          (((SLOT_W + 1)'(rob_rank_q[s]) >= rob_id_count[rob_id[s]]) ||
+           (rob_has_next[s] != ((SLOT_W + 1)'(rob_rank_q[s]) != rob_id_count[rob_id[s]] - 1'b1)));
+      for (int t = 0; t < NUM_SLOTS; t++) begin
+        if ((t != s) && rob_used[s] && rob_used[t] && (rob_id[t] == rob_id[s]) &&
+            (rob_rank_q[t] == rob_rank_q[s])) begin
+          rob_rank_bad[s] = 1'b1;
+        end
+      end
+      rob_link_bad[s] = rob_has_next[s] && (!rob_used[rob_next[s]] ||
+          (rob_id[rob_next[s]] != rob_id[s]) || (rob_rank_q[rob_next[s]] != rob_rank_q[s] + 1'b1));
+    end
+    for (int i = 0; i < ROB_IDS; i++) begin
+      rob_tail_bad[i] = (rob_listed[i] != (rob_id_count[i] != '0)) || (rob_listed[i] &&
+          (!rob_used[rob_tail[i]] || (rob_id[rob_tail[i]] != i[AXI_ID_W-1:0]) ||
+           rob_has_next[rob_tail[i]]));
+    end
+  end
+
+  a_rob_list_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ((rob_head | rob_has_next) & ~rob_used) == '0);
+
+  a_rob_list_head :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_head_bad == '0);
+
+  a_rob_list_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_rank_bad == '0);
+
+  a_rob_list_link :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_link_bad == '0);
+
+  a_rob_list_tail :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_tail_bad == '0);
+
+  a_rob_active_head :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_active |->
+      rob_used[rob_pop_slot] && rob_head[rob_pop_slot] && rob_ready[rob_pop_slot] &&
+      (rob_cur_id == rob_id[rob_pop_slot]));
+
+  a_rob_pick_head :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_pick_valid |->
+      rob_used[rob_pick_slot] && rob_head[rob_pick_slot] && rob_ready[rob_pick_slot]);
+
+  a_rob_out_room :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, rob_out_count} + {2'b0, rob_read} <= 3'd2);
+
+  // The engine idles at most two cycles with a visit it may start, the second
+  // while its one-cycle-old choice is loaded
+  logic [NUM_SLOTS-1:0] rob_startable;
+  logic                 rob_stalled;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      rob_startable[s] = rob_head[s] && rob_ready[s] && (!rob_in_burst || (rob_id[s] == rob_cur_id));
+    end
+  end
+
+  assign rob_stalled = !rob_active && (rob_startable != '0);
+
+  a_rob_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) rob_stalled ##1 rob_stalled |=> !rob_stalled);
 
   // ---------------------------------------------------------------------------
   // W and B order
@@ -667,6 +781,19 @@ bind lx_axi_port lx_axi_port_chk #(
     .rob_ram_rd_index   ({u_rob.cur_slot_q, u_rob.cur_addr_q[5:4]}),
     .rob_ram_wr         (u_rob.ret_take),
     .rob_ram_wr_index   ({rret.slot, rret.beat}),
+    .rob_head           (u_rob.head_q),
+    .rob_has_next       (u_rob.has_next_q),
+    .rob_next           (u_rob.next_q),
+    .rob_id             (u_rob.id_q),
+    .rob_listed         (u_rob.listed_q),
+    .rob_tail           (u_rob.tail_q),
+    .rob_active         (u_rob.active_q),
+    .rob_in_burst       (u_rob.in_burst_q),
+    .rob_cur_id         (u_rob.cur_id_q),
+    .rob_pick_valid     (u_rob.pick_valid_q),
+    .rob_pick_slot      (u_rob.pick_slot_q),
+    .rob_read           (u_rob.read_q),
+    .rob_out_count      (u_rob.out_count),
     .busy_o             (busy_o),
     .req_o              (req_o)
 );
