@@ -24,9 +24,10 @@ formal-fsc:
 	@grep -q "^PASS" $(BUILD)/formal/fsc/status
 	@grep "summary: engine" $(BUILD)/formal/fsc/logfile.txt
 
-# Reorder-buffer order, loss and duplication at four slots and two IDs,
-# unbounded by induction over 4 steps (smtbmc bitwuzla). The cover run must reach
-# a beat of the later visit after every slot has been allocated twice.
+# Reorder-buffer order, loss, duplication and idle bound at four slots and two
+# IDs, unbounded by induction over 4 steps (smtbmc boolector), about a minute
+# here. The cover run must reach a beat of the later visit after every slot has
+# been allocated twice.
 formal-axi_port:
 	@mkdir -p $(BUILD)/formal
 	cd formal/axi_port && sby -f -d $(abspath $(BUILD))/formal/axi_port lx_axi_port_rob.sby prove > /dev/null || \

@@ -10,7 +10,7 @@ cover: depth 30
 timeout 900
 
 [engines]
-smtbmc bitwuzla
+smtbmc boolector
 
 [script]
 read_slang --top lx_axi_port_rob_formal lx_pkg.sv lx_rret_if.sv lx_ram_1r1w.sv lx_axi_port_fifo.sv lx_axi_port_rob.sv lx_axi_port_rob_formal.sv

@@ -407,7 +407,10 @@ module lx_axi_port_rob_formal
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n && !first) assert (!(stalled && (stall_q == 2'd2)));
+    if (rst_n && !first) begin
+      assert (!(stalled && (stall_q == 2'd2)));
+      cover (stalled && (stall_q == 2'd1));
+    end
   end
 
   // ---------------------------------------------------------------------------

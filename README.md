@@ -60,7 +60,8 @@ and at least one passed. `make unit-<unit>` fails on `TEST FAILED`, on a
 failed count above zero and on none passed.
 
 Tools: Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys,
-Verible, and the OpenROAD flow with the ASAP7 platform in `$FLOW_HOME`.
+Boolector 3.2.4 (the solver of the port proof), Verible, and the OpenROAD flow
+with the ASAP7 platform in `$FLOW_HOME`.
 `.ci/run` installs Debian's packages for any of make, g++, python3, Verilator,
 Yosys and Icarus that the machine lacks, and stops when a tool with no Debian
 package is missing.
@@ -74,16 +75,22 @@ but PASS.
 |---|---|---|---|
 | `formal-sched` | `lx_sched`, 4 entries, 2 banks | abc pdr, unbounded | An entry issues only with no older overlapping entry ahead of it, and a candidate matches its admitted chunk |
 | `formal-fsc` | `lx_fsc` | abc pdr, unbounded | Self-refresh entry is requested only with admission stopped and every drain flag clear |
-| `formal-axi_port` | `lx_axi_port_rob`, 4 slots, 2 IDs, 4-bit data | abc bmc3, bounded to 12 cycles from reset | Per ID, a visit's beats leave once, as one run, in address order, with its words, OKAY and the right RLAST, and no beat of a later visit of that ID leaves first. A slot is reused only after its data has returned |
+| `formal-axi_port` | `lx_axi_port_rob`, 4 slots, 2 IDs, 4-bit data | smtbmc with Boolector, unbounded by induction over 4 steps | Per ID, a visit's beats leave once, as one run, in address order, with its words, OKAY and the right RLAST, and no beat of a later visit of that ID leaves first. A slot is reused only after its data has returned. The return engine never idles three cycles in a row while it holds a visit it may start |
 
 The port proof tags two visits of one ID when they are allocated. Their
 returned words carry a mark and the word index, so each beat on the R channel
 names its visit. The environment returns every word a visit reads before its
-last beat, and the tagged visits carry no error. The bound covers the first
-few visits only, because abc pdr did not close the proof in 25 minutes. The
-same properties are checked for every visit, errors and DECERR included, by
-the assertions `a_rob_*` of the port checker, which run in the port unit test
-and every top-level test.
+last beat, and the tagged visits carry no error. The proof top keeps the place
+of every held slot in the list of its ID, and asserts invariants that tie the
+lists, the return engine, the data RAM and the beats in flight to the tagged
+visits. The invariants are proved with the properties, so a fault in any of
+them also fails the target. A cover run of the same top must reach a beat of
+the later visit after every slot has been allocated twice.
+
+The same properties are checked for every visit, errors and DECERR included,
+by the assertions `a_rob_*` of the port checker, which run in the port unit
+test and every top-level test. The list invariants and the idle bound are
+checked there at the full size as well.
 
 ## Layout
 
@@ -125,6 +132,7 @@ Each names the make target that measured it.
 | Cells after synthesis of the whole block | none | 191,070 with 12 `fakeregfile_64x64` macros | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +471.9 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
 | Worst hold slack, fast corner, same netlist | 0 ps or more | -23.6 ps (see the known issues) | `make synth` |
+| Port reorder-buffer proof, 4 slots, 2 IDs | unbounded, or a stated depth | PASS, unbounded by induction over 4 steps, in 29 s. The cover run takes 7 s and reaches a beat of the later visit after every slot has been allocated twice at step 10 | `make formal-axi_port` |
 | Netlist started from X in Icarus, `rst_n` low for two cycles | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported | `make gl-reset` |
 
 The utilization is the share of CK with read or write data on the data bus at
@@ -144,7 +152,6 @@ without failing it.
 | Hold at the fast corner | The synthesized netlist misses hold by 23.6 ps where a reorder-buffer slot flop drives the read address of its register-file macro directly, against the macro's 50 ps hold time. `make synth` repairs setup only, so the layout flow must add delay on these paths |
 | Layout | The refresh unit, the sequencer and the PHY interface have been laid out (the PHY interface on the revision before the reset register). The ports, the tables, the bank machines and the scheduler have not |
 | Gate-level simulation | `make gl-sim` has not been run to the end. Verilator converts the netlist and the testbench in about 20 minutes at a peak of 5 GB, and then compiles 258 C++ files, which took longer than the shared build machine allowed |
-| Port reorder-buffer proof is shallow | `formal-axi_port` is bounded to 12 cycles from reset, which reaches the first few visits only |
 | Scheduler pipeline model | `make model` fails the bank bound of the pipeline model (model document, section 7.6). Its environment holds one bank in two of every four cycles, and in each gap another bank's column command takes the four-CK slot ahead of that bank's ACT. The RTL's own bound (`a_bank_progress`) has not fired in any test |
 | Scheduler waits | An aged read can still wait behind a port whose write buffer stays full, because the full-buffer turn comes first. An urgent entry of the other direction waits while an aged entry holds the mode (interface specification, section 5) |
 | Late bank candidate | A candidate that changes in the cycle before a due row-hit read delays it by two cycles (24 CK instead of 16). The bank unit test therefore measures its row-hit gaps only after twice the age cap |
