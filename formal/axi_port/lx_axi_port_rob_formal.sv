@@ -394,12 +394,11 @@ module lx_axi_port_rob_formal
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      startable[s] = u_rob.head_q[s] && u_rob.ready_q[s] &&
-          (!u_rob.in_burst_q || (u_rob.id_q[s] == u_rob.cur_id_q));
+      startable[s] = head[s] && ready[s] && (!u_rob.in_burst_q || (id[s] == u_rob.cur_id_q));
     end
   end
 
-  assign stalled = !u_rob.active_q && (startable != '0);
+  assign stalled = !active && (startable != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || !stalled) stall_q <= '0;

@@ -132,7 +132,7 @@ Each names the make target that measured it.
 | Cells after synthesis of the whole block | none | 191,070 with 12 `fakeregfile_64x64` macros | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +471.9 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
 | Worst hold slack, fast corner, same netlist | 0 ps or more | -23.6 ps (see the known issues) | `make synth` |
-| Port reorder-buffer proof, 4 slots, 2 IDs | unbounded, or a stated depth | PASS, unbounded by induction over 4 steps, in 29 s. The cover run takes 7 s and reaches a beat of the later visit after every slot has been allocated twice at step 10 | `make formal-axi_port` |
+| Port reorder-buffer proof, 4 slots, 2 IDs | unbounded, or a stated depth | PASS, unbounded by induction over 4 steps, in 26 s. The cover run takes 6 s and reaches a beat of the later visit after every slot has been allocated twice at step 10 | `make formal-axi_port` |
 | Netlist started from X in Icarus, `rst_n` low for two cycles | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported | `make gl-reset` |
 
 The utilization is the share of CK with read or write data on the data bus at
