@@ -4,7 +4,8 @@
 # =============================================================================
 # Usage: run.sh TABLE BUILD_DIR [ID ...]
 # A mutant is killed when its test fails or its watchdog fires. A mutant that
-# does not build, or whose line no longer holds the old text, is an error.
+# does not build, whose old text is gone, or whose old text is on several
+# lines none of which is its own number, is an error.
 set -uo pipefail
 table=$1
 work=$2
@@ -19,7 +20,7 @@ run_one() {
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r Makefile rtl dv formal syn sw .verible-format.flags "$copy"/ 2>/dev/null
-  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY' || { echo -e "$id\terror\tline changed"; return; }
+  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
 import sys
 path, number, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
 lines = open(path).read().split("\n")
@@ -27,11 +28,21 @@ lines = open(path).read().split("\n")
 matches = [i + 1 for i, text in enumerate(lines) if text.strip() == old]
 if not matches:
     sys.exit(1)
+
+# Text found on several lines is taken only at the row's own number, because
+# the nearest match could be the wrong copy
+if len(matches) > 1 and number not in matches:
+    sys.exit(2)
 number = min(matches, key=lambda found: abs(found - number))
 indent = lines[number - 1][: len(lines[number - 1]) - len(lines[number - 1].lstrip())]
 lines[number - 1] = indent + new
 open(path, "w").write("\n".join(lines))
 PY
+  case $? in
+    0) ;;
+    2) echo -e "$id\terror\ttext on several lines"; return ;;
+    *) echo -e "$id\terror\tline changed"; return ;;
+  esac
   if make -C "$copy" "$test" BUILD=build JOBS=2 > "$copy/run.log" 2>&1; then
     echo -e "$id\tsurvived\t$test"
   elif grep -q "Vtb" "$copy/run.log" && [ -x "$copy/build/unit/${test#unit-}/Vtb" ]; then
