@@ -126,6 +126,7 @@ Each names the make target that measured it.
 | Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +471.9 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
 | Worst hold slack, fast corner, same netlist | 0 ps or more | -23.6 ps (see the known issues) | `make synth` |
 | Netlist started from X in Icarus, `rst_n` low for two cycles | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported | `make gl-reset` |
+| Netlist in Verilator with the platform's cell models, both instances, `random` test, seed 11, 60 bursts per port, 3200 MT/s, refresh on | test passes with reads checked and at least one refresh | passed. 92 reads and 88 writes checked on the leader, 90 and 90 on the follower, 20 and 15 refreshes, no unknown data, 12 us simulated in 15 s. The build took 1,657 s at a peak of 5.07 GB (1,145 s in Verilator, 452 s for the C++ at -O0) | `make gl-sim` |
 
 The utilization is the share of CK with read or write data on the data bus at
 the PHY pins over a 12,000-cycle window after warm-up. The synthesis figures
@@ -143,7 +144,7 @@ without failing it.
 | Coverage is not in CI | `make coverage` last ran on the revision before the power-state, reset-tree and scheduler fixes. It gave 98.8 % of line points and 99.0 % of branch points, and 15 of 192 cover points were never hit: the five abort causes of a standalone instance, and ten port cover-group bins from a sampling fault that has since been fixed but not measured again. Its top-level build took about an hour on the shared machine, so it was not added to CI |
 | Hold at the fast corner | The synthesized netlist misses hold by 23.6 ps where a reorder-buffer slot flop drives the read address of its register-file macro directly, against the macro's 50 ps hold time. `make synth` repairs setup only, so the layout flow must add delay on these paths |
 | Layout | The refresh unit, the sequencer and the PHY interface have been laid out (the PHY interface on the revision before the reset register). The ports, the tables, the bank machines and the scheduler have not |
-| Gate-level simulation | `make gl-sim` has not been run to the end. Verilator converts the netlist and the testbench in about 20 minutes at a peak of 5 GB, and then compiles 258 C++ files, which took longer than the shared build machine allowed |
+| Gate-level simulation | `make gl-sim` is not run in CI because its build takes about 28 minutes and 5 GB on the shared machine. Two thirds of the Verilator time is spent inlining the 255,000 cell instances, and one build was stopped by the kernel when the shared machine ran out of memory. Verilator models the netlist in two states with every flop started at a random value, and the library's flop tables are replaced by plain flop models, so unknown values are checked only by `make gl-reset` |
 | Port reorder-buffer proof is shallow | `formal-axi_port` is bounded to 12 cycles from reset, which reaches the first few visits only |
 | Scheduler pipeline model | `make model` fails the bank bound of the pipeline model (model document, section 7.6). Its environment holds one bank in two of every four cycles, and in each gap another bank's column command takes the four-CK slot ahead of that bank's ACT. The RTL's own bound (`a_bank_progress`) has not fired in any test |
 | Scheduler waits | An aged read can still wait behind a port whose write buffer stays full, because the full-buffer turn comes first. An urgent entry of the other direction waits while an aged entry holds the mode (interface specification, section 5) |
@@ -151,4 +152,4 @@ without failing it.
 | Refresh margin at x4 | The urgency margin of section 6.1 is 14 units at x4 and 3200 MT/s and 19 at x4 and 400 MT/s, so little or no postponement is left at x4 unless POSTPONE is raised. The margin also counts a change's self-refresh exit, which the catch-up already covers |
 | Unbounded waits in a change | After go the leader waits for the follower's done with no limit, because the specification lets a late done complete the change. The sequence steps have no timeout of their own, and `a_step_bound` in the sequencer checker catches a stalled step in simulation only |
 | Untested corners | A firmware MR command at x4 in per-bank mode under sustained load, and a reset while the channel is in power-down or self-refresh, have no top-level test. `power_bursty` times its idle gap from the last AXI response rather than from the last data at the pins, so it failed on seed 181 on an earlier revision. `dvfs_park_abort` counts an SRE that appears after the abort as an abort in the parking step, and cannot tell it from a pending SRE that should have been withdrawn |
-| Mutant table | Rows M07, M10, M14, M18, M22, M25 and M29 are found by their text only, and the text of M14 matches two lines |
+| Mutant table | The old text of M14 is on two lines of `rtl/lx_fsc_chg.sv`, so `run.sh` applies that row only at its own line number and reports an error once an edit moves it. Rows with unique text are found again by their text, nearest line first |
