@@ -22,21 +22,24 @@ gl-netlist:
 # Outside ci. The netlist runs one short random test at the boot point
 # (3200 MT/s) with refresh, checked by the reference model. Verilator cannot
 # read the library's flop tables, so the platform's plain flop models stand in.
-# The generated code is compiled at -O0 in small functions and 30 grouped
-# files, because at -O1 the 258 files did not finish on the shared machine.
+# The C++ is compiled by a separate make at -O0 in small functions and 30
+# grouped files. At -O1 the 258 files did not finish on the shared machine, and
+# Verilator would hold its 5 GB through a --build compile.
 GL_SIM_BIN    := $(GL_DIR)/sim/Vtb_gl
-GL_SIM_FLAGS  := --timescale 1ps/1ps --stats --output-split 20000 --output-split-cfuncs 2000 \
-                 --output-groups 30 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
-                 -MAKEFLAGS OPT_GLOBAL=-O0
+GL_SIM_FLAGS  := --cc --exe --main --timescale 1ps/1ps --stats --output-split 20000 \
+                 --output-split-cfuncs 2000 --output-groups 30
+GL_SIM_OPT    := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 .PHONY: gl-sim-build
 
 gl-sim-build: gl-netlist
 	@mkdir -p $(GL_DIR)/sim
-	$(VERILATOR) $(VFLAGS) $(GL_SIM_FLAGS) $(GL_COMB_CELLS) $(GL_CELL_DIR)/dff.v \
+	$(VERILATOR) $(filter-out --binary,$(VFLAGS)) $(GL_SIM_FLAGS) $(GL_COMB_CELLS) $(GL_CELL_DIR)/dff.v \
 	  dv/gl/lx_gl_flops.sv $(GL_CELL_DIR)/empty.v -f $(SIM_F) rtl/lx_pkg.sv $(GL_NETLIST) \
 	  -f dv/models/models.f -f dv/tb/tb.f --top-module tb_dmc -Mdir $(GL_DIR)/sim -o Vtb_gl \
 	  > $(GL_DIR)/sim/build.log 2>&1 || { tail -30 $(GL_DIR)/sim/build.log; exit 1; }
+	$(MAKE) -C $(GL_DIR)/sim -f Vtb_dmc.mk -j $(JOBS) $(GL_SIM_OPT) >> $(GL_DIR)/sim/build.log 2>&1 || \
+	  { tail -30 $(GL_DIR)/sim/build.log; exit 1; }
 
 gl-sim: gl-sim-build
 	$(GL_SIM_BIN) +TEST=$(GL_SIM_TEST) +COUNT=$(GL_SIM_COUNT) \

@@ -126,7 +126,7 @@ Each names the make target that measured it.
 | Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +471.9 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
 | Worst hold slack, fast corner, same netlist | 0 ps or more | -23.6 ps (see the known issues) | `make synth` |
 | Netlist started from X in Icarus, `rst_n` low for two cycles | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported | `make gl-reset` |
-| Netlist in Verilator with the platform's cell models, both instances, `random` test, seed 11, 60 bursts per port, 3200 MT/s, refresh on | test passes with reads checked and at least one refresh | passed. 92 reads and 88 writes checked on the leader, 90 and 90 on the follower, 20 and 15 refreshes, no unknown data, 12 us simulated in 15 s. The build took 1,657 s at a peak of 5.07 GB (1,145 s in Verilator, 452 s for the C++ at -O0) | `make gl-sim` |
+| Netlist in Verilator with the platform's cell models, both instances, `random` test, seed 11, 60 bursts per port, 3200 MT/s, refresh on | test passes with reads checked and at least one refresh | passed. 92 reads and 88 writes checked on the leader, 90 and 90 on the follower, 20 and 15 refreshes, no unknown data. The target took 1,409 s with three jobs: 909 s in Verilator at a peak of 5.07 GB, about 480 s for the C++ at -O0 at a peak of 2.7 GB, and 18 s for the 12 us of simulated time | `make gl-sim` |
 
 The utilization is the share of CK with read or write data on the data bus at
 the PHY pins over a 12,000-cycle window after warm-up. The synthesis figures
@@ -144,7 +144,7 @@ without failing it.
 | Coverage is not in CI | `make coverage` last ran on the revision before the power-state, reset-tree and scheduler fixes. It gave 98.8 % of line points and 99.0 % of branch points, and 15 of 192 cover points were never hit: the five abort causes of a standalone instance, and ten port cover-group bins from a sampling fault that has since been fixed but not measured again. Its top-level build took about an hour on the shared machine, so it was not added to CI |
 | Hold at the fast corner | The synthesized netlist misses hold by 23.6 ps where a reorder-buffer slot flop drives the read address of its register-file macro directly, against the macro's 50 ps hold time. `make synth` repairs setup only, so the layout flow must add delay on these paths |
 | Layout | The refresh unit, the sequencer and the PHY interface have been laid out (the PHY interface on the revision before the reset register). The ports, the tables, the bank machines and the scheduler have not |
-| Gate-level simulation | `make gl-sim` is not run in CI because its build takes about 28 minutes and 5 GB on the shared machine. Two thirds of the Verilator time is spent inlining the 255,000 cell instances, and one build was stopped by the kernel when the shared machine ran out of memory. Verilator models the netlist in two states with every flop started at a random value, and the library's flop tables are replaced by plain flop models, so unknown values are checked only by `make gl-reset` |
+| Gate-level simulation | `make gl-sim` is not run in CI because its build takes about 24 minutes and 5 GB on the shared machine. More than half of the Verilator time is spent inlining the 255,000 cell instances, and one build was stopped by the kernel when the shared machine ran out of memory. Verilator models the netlist in two states with every flop started at a random value, and the library's flop tables are replaced by plain flop models, so unknown values are checked only by `make gl-reset` |
 | Port reorder-buffer proof is shallow | `formal-axi_port` is bounded to 12 cycles from reset, which reaches the first few visits only |
 | Scheduler pipeline model | `make model` fails the bank bound of the pipeline model (model document, section 7.6). Its environment holds one bank in two of every four cycles, and in each gap another bank's column command takes the four-CK slot ahead of that bank's ACT. The RTL's own bound (`a_bank_progress`) has not fired in any test |
 | Scheduler waits | An aged read can still wait behind a port whose write buffer stays full, because the full-buffer turn comes first. An urgent entry of the other direction waits while an aged entry holds the mode (interface specification, section 5) |
