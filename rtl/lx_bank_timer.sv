@@ -5,9 +5,7 @@
 module lx_bank_timer
   import lx_pkg::*;
 #(
-    parameter int NUM_SRC = 1,
-    parameter int CNT_W   = 14,
-    parameter int LE_W    = 16
+    parameter int CNT_W = TIM_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,13 +15,14 @@ module lx_bank_timer
     input logic             restart,
     input logic [CNT_W-1:0] restart_ck,
 
-    // Per source: gap <= k, and the count one cycle after a load at phase q
-    input logic [NUM_SRC-1:0][      LE_W-1:0]            src_le,
-    input logic [NUM_SRC-1:0][NUM_PHASES-1:0][CNT_W-1:0] src_lat,
-
-    input logic [   NUM_SRC-1:0] load_sel,
-    input logic [NUM_PHASES-1:0] load_phase,
-    input logic [   NUM_SRC-1:0] pend_sel,
+    // Load of this counter, with the figures of its group
+    input logic                  load,
+    input logic [NUM_PHASES-1:0] now_thr,
+    input logic [NUM_PHASES-1:0] soon_thr,
+    input logic [     CNT_W-1:0] held_value,
+    input logic [NUM_PHASES-1:0] held_far,
+    input logic                  pend,
+    input logic                  pend_open,
 
     output logic [NUM_PHASES-1:0] allowed,
     output logic                  ready_next
@@ -40,38 +39,12 @@ module lx_bank_timer
   // the rest one cycle later, which keeps the compare off the issue path.
   logic [     CNT_W-1:0] rest;
   logic                  held;
-  logic [     CNT_W-1:0] held_value;
   logic [NUM_PHASES-1:0] now_ok;
   logic [NUM_PHASES-1:0] soon_ok;
 
   // ---------------------------------------------------------------------------
-  // Selected source
-  // ---------------------------------------------------------------------------
-  logic                  load;
-  logic [      LE_W-1:0] load_le;
-  logic [      LE_W-1:0] pend_le;
-  logic [     CNT_W-1:0] load_value;
-
-  assign load = |load_sel;
-
-  always_comb begin
-    load_le    = '0;
-    pend_le    = '0;
-    load_value = '0;
-    for (int s = 0; s < NUM_SRC; s++) begin
-      if (load_sel[s]) load_le = load_le | src_le[s];
-      if (pend_sel[s]) pend_le = pend_le | src_le[s];
-      for (int q = 0; q < NUM_PHASES; q++) begin
-        if (load_sel[s] && load_phase[q]) load_value = load_value | src_lat[s][q];
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Flag update
   // ---------------------------------------------------------------------------
-  logic [NUM_PHASES-1:0] now_thr;
-  logic [NUM_PHASES-1:0] soon_thr;
   logic [NUM_PHASES-1:0] far_ok;
   logic [NUM_PHASES-1:0] restart_now;
   logic [NUM_PHASES-1:0] restart_soon;
@@ -82,15 +55,8 @@ module lx_bank_timer
 
   always_comb begin
     for (int p = 0; p < NUM_PHASES; p++) begin
-      now_thr[p]  = 1'b0;
-      soon_thr[p] = 1'b0;
-      for (int q = 0; q < NUM_PHASES; q++) begin
-        now_thr[p]  = now_thr[p] | (load_phase[q] & load_le[p-q+NOW_OFS]);
-        soon_thr[p] = soon_thr[p] | (load_phase[q] & load_le[p-q+SOON_OFS]);
-      end
-      far_ok[p] = (rest <= CNT_W'($unsigned(p + SOON_OFS))) &&
-          (!held || held_value <= CNT_W'($unsigned(p + SOON_OFS)));
-      restart_now[p] = !restart || (restart_ck <= CNT_W'($unsigned(p)));
+      far_ok[p]       = (rest <= CNT_W'($unsigned(p + SOON_OFS))) && (!held || held_far[p]);
+      restart_now[p]  = !restart || (restart_ck <= CNT_W'($unsigned(p)));
       restart_soon[p] = !restart || (restart_ck <= CNT_W'($unsigned(p + NOW_OFS)));
     end
   end
@@ -110,17 +76,15 @@ module lx_bank_timer
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      rest       <= '0;
-      held       <= 1'b0;
-      held_value <= '0;
-      now_ok     <= '1;
-      soon_ok    <= '1;
+      rest    <= '0;
+      held    <= 1'b0;
+      now_ok  <= '1;
+      soon_ok <= '1;
     end else begin
-      rest       <= rest_next;
-      held       <= load;
-      held_value <= load_value;
-      now_ok     <= soon_ok & (~{NUM_PHASES{load}} | now_thr) & restart_now;
-      soon_ok    <= far_ok & (~{NUM_PHASES{load}} | soon_thr) & restart_soon;
+      rest    <= rest_next;
+      held    <= load;
+      now_ok  <= soon_ok & (~{NUM_PHASES{load}} | now_thr) & restart_now;
+      soon_ok <= far_ok & (~{NUM_PHASES{load}} | soon_thr) & restart_soon;
     end
   end
 
@@ -130,6 +94,6 @@ module lx_bank_timer
   // The prediction takes a pending load at the last phase, so a gap of four
   // CK or less still leaves the next cycle open.
   assign allowed    = now_ok;
-  assign ready_next = soon_ok[NUM_PHASES-1] & (~|pend_sel | pend_le[NOW_OFS]);
+  assign ready_next = soon_ok[NUM_PHASES-1] & (!pend | pend_open);
 
 endmodule

@@ -260,6 +260,22 @@ module lx_bank_timers
   assign pd_short = decode_short(pend_short_valid, pend_short_cmd);
 
   // ---------------------------------------------------------------------------
+  // Counter widths
+  // ---------------------------------------------------------------------------
+  // A gap of one timing field fits the field's width, and a restart count one
+  // bit more. Only sums of fields need the full width.
+  localparam int FIELD_W = TIM_W;
+  localparam int RESTART_W = TIM_W + 1;
+
+  logic [NUM_GAPS-1:0][NUM_PHASES-1:0][FIELD_W-1:0] field_lat;
+
+  always_comb begin
+    for (int g = 0; g < NUM_GAPS; g++) begin
+      for (int q = 0; q < NUM_PHASES; q++) field_lat[g][q] = gap_lat[g][q][FIELD_W-1:0];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Bank counters
   // ---------------------------------------------------------------------------
   logic [NUM_BANKS-1:0][NUM_PHASES-1:0] bank_act_ok;
@@ -271,83 +287,93 @@ module lx_bank_timers
   logic [NUM_BANKS-1:0]                 bank_ras_rdy;
   logic [NUM_BANKS-1:0]                 bank_c2p_rdy;
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    // PRE or REFPB to ACT and REFPB
-    lx_bank_timer #(
-        .NUM_SRC(2),
-        .CNT_W  (CNT_W)
-    ) u_act (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .clear     (clear),
-        .restart   (1'b0),
-        .restart_ck('0),
-        .src_le    ({gap_le[GAP_RFCPB], gap_le[GAP_RPPB]}),
-        .src_lat   ({gap_lat[GAP_RFCPB], gap_lat[GAP_RPPB]}),
-        .load_sel  ({ld_short.refpb, ld_short.pre} & {2{short_bank[b]}}),
-        .load_phase(short_phase),
-        .pend_sel  ({pd_short.refpb, pd_short.pre} & {2{pend_short_bank[b]}}),
-        .allowed   (bank_act_ok[b]),
-        .ready_next(bank_act_rdy[b])
-    );
+  // PRE or REFPB to ACT and REFPB
+  lx_bank_timer_group #(
+      .NUM_CNT(NUM_BANKS),
+      .NUM_SRC(2),
+      .CNT_W  (FIELD_W)
+  ) u_act (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .restart   (1'b0),
+      .restart_ck('0),
+      .src_le    ({gap_le[GAP_RFCPB], gap_le[GAP_RPPB]}),
+      .src_lat   ({field_lat[GAP_RFCPB], field_lat[GAP_RPPB]}),
+      .load_sel  ({ld_short.refpb, ld_short.pre}),
+      .load_phase(short_phase),
+      .pend_sel  ({pd_short.refpb, pd_short.pre}),
+      .load_cnt  (short_bank),
+      .pend_cnt  (pend_short_bank),
+      .allowed   (bank_act_ok),
+      .ready_next(bank_act_rdy)
+  );
 
-    // ACT to RD and WR
-    lx_bank_timer #(
-        .NUM_SRC(1),
-        .CNT_W  (CNT_W)
-    ) u_rcd (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .clear     (clear),
-        .restart   (1'b0),
-        .restart_ck('0),
-        .src_le    (gap_le[GAP_RCD]),
-        .src_lat   (gap_lat[GAP_RCD]),
-        .load_sel  (ld_long.act & long_bank[b]),
-        .load_phase(long_phase),
-        .pend_sel  (pd_long.act & pend_long_bank[b]),
-        .allowed   (bank_col_ok[b]),
-        .ready_next(bank_col_rdy[b])
-    );
+  // ACT to RD and WR
+  lx_bank_timer_group #(
+      .NUM_CNT(NUM_BANKS),
+      .NUM_SRC(1),
+      .CNT_W  (FIELD_W)
+  ) u_rcd (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .restart   (1'b0),
+      .restart_ck('0),
+      .src_le    (gap_le[GAP_RCD]),
+      .src_lat   (field_lat[GAP_RCD]),
+      .load_sel  (ld_long.act),
+      .load_phase(long_phase),
+      .pend_sel  (pd_long.act),
+      .load_cnt  (long_bank),
+      .pend_cnt  (pend_long_bank),
+      .allowed   (bank_col_ok),
+      .ready_next(bank_col_rdy)
+  );
 
-    // ACT to PRE
-    lx_bank_timer #(
-        .NUM_SRC(1),
-        .CNT_W  (CNT_W)
-    ) u_ras (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .clear     (clear),
-        .restart   (1'b0),
-        .restart_ck('0),
-        .src_le    (gap_le[GAP_RAS]),
-        .src_lat   (gap_lat[GAP_RAS]),
-        .load_sel  (ld_long.act & long_bank[b]),
-        .load_phase(long_phase),
-        .pend_sel  (pd_long.act & pend_long_bank[b]),
-        .allowed   (bank_ras_ok[b]),
-        .ready_next(bank_ras_rdy[b])
-    );
+  // ACT to PRE
+  lx_bank_timer_group #(
+      .NUM_CNT(NUM_BANKS),
+      .NUM_SRC(1),
+      .CNT_W  (FIELD_W)
+  ) u_ras (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .restart   (1'b0),
+      .restart_ck('0),
+      .src_le    (gap_le[GAP_RAS]),
+      .src_lat   (field_lat[GAP_RAS]),
+      .load_sel  (ld_long.act),
+      .load_phase(long_phase),
+      .pend_sel  (pd_long.act),
+      .load_cnt  (long_bank),
+      .pend_cnt  (pend_long_bank),
+      .allowed   (bank_ras_ok),
+      .ready_next(bank_ras_rdy)
+  );
 
-    // RD and WR to PRE
-    lx_bank_timer #(
-        .NUM_SRC(4),
-        .CNT_W  (CNT_W)
-    ) u_c2p (
-        .clk(clk),
-        .rst_n(rst_n),
-        .clear(clear),
-        .restart(1'b0),
-        .restart_ck('0),
-        .src_le({gap_le[GAP_WRP32], gap_le[GAP_WRP16], gap_le[GAP_RTP32], gap_le[GAP_RTP16]}),
-        .src_lat({gap_lat[GAP_WRP32], gap_lat[GAP_WRP16], gap_lat[GAP_RTP32], gap_lat[GAP_RTP16]}),
-        .load_sel({ld_long.wr32, ld_long.wr16, ld_long.rd32, ld_long.rd16} & {4{long_bank[b]}}),
-        .load_phase(long_phase),
-        .pend_sel  ({pd_long.wr32, pd_long.wr16, pd_long.rd32, pd_long.rd16} & {4{pend_long_bank[b]}}),
-        .allowed(bank_c2p_ok[b]),
-        .ready_next(bank_c2p_rdy[b])
-    );
-  end
+  // RD and WR to PRE
+  lx_bank_timer_group #(
+      .NUM_CNT(NUM_BANKS),
+      .NUM_SRC(4),
+      .CNT_W  (CNT_W)
+  ) u_c2p (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .restart   (1'b0),
+      .restart_ck('0),
+      .src_le    ({gap_le[GAP_WRP32], gap_le[GAP_WRP16], gap_le[GAP_RTP32], gap_le[GAP_RTP16]}),
+      .src_lat   ({gap_lat[GAP_WRP32], gap_lat[GAP_WRP16], gap_lat[GAP_RTP32], gap_lat[GAP_RTP16]}),
+      .load_sel  ({ld_long.wr32, ld_long.wr16, ld_long.rd32, ld_long.rd16}),
+      .load_phase(long_phase),
+      .pend_sel  ({pd_long.wr32, pd_long.wr16, pd_long.rd32, pd_long.rd16}),
+      .load_cnt  (long_bank),
+      .pend_cnt  (pend_long_bank),
+      .allowed   (bank_c2p_ok),
+      .ready_next(bank_c2p_rdy)
+  );
 
   // ---------------------------------------------------------------------------
   // Channel counters with several sources
@@ -360,7 +386,8 @@ module lx_bank_timers
   logic                  mr_rdy;
 
   // Column and MRR to RD and MRR
-  lx_bank_timer #(
+  lx_bank_timer_group #(
+      .NUM_CNT(1),
       .NUM_SRC(5),
       .CNT_W  (CNT_W)
   ) u_rd (
@@ -386,12 +413,15 @@ module lx_bank_timers
       .load_sel({ld_long.mrr, ld_long.wr32, ld_long.wr16, ld_long.rd32, ld_long.rd16}),
       .load_phase(long_phase),
       .pend_sel({pd_long.mrr, pd_long.wr32, pd_long.wr16, pd_long.rd32, pd_long.rd16}),
+      .load_cnt(1'b1),
+      .pend_cnt(1'b1),
       .allowed(rd_ok),
       .ready_next(rd_rdy)
   );
 
   // Column and MRR to WR
-  lx_bank_timer #(
+  lx_bank_timer_group #(
+      .NUM_CNT(1),
       .NUM_SRC(5),
       .CNT_W  (CNT_W)
   ) u_wr (
@@ -417,14 +447,17 @@ module lx_bank_timers
       .load_sel({ld_long.mrr, ld_long.wr32, ld_long.wr16, ld_long.rd32, ld_long.rd16}),
       .load_phase(long_phase),
       .pend_sel({pd_long.mrr, pd_long.wr32, pd_long.wr16, pd_long.rd32, pd_long.rd16}),
+      .load_cnt(1'b1),
+      .pend_cnt(1'b1),
       .allowed(wr_ok),
       .ready_next(wr_rdy)
   );
 
   // MRW and MRR to any command
-  lx_bank_timer #(
+  lx_bank_timer_group #(
+      .NUM_CNT(1),
       .NUM_SRC(2),
-      .CNT_W  (CNT_W)
+      .CNT_W  (FIELD_W)
   ) u_mr (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -432,10 +465,12 @@ module lx_bank_timers
       .restart   (1'b0),
       .restart_ck('0),
       .src_le    ({gap_le[GAP_MRR], gap_le[GAP_MRW]}),
-      .src_lat   ({gap_lat[GAP_MRR], gap_lat[GAP_MRW]}),
+      .src_lat   ({field_lat[GAP_MRR], field_lat[GAP_MRW]}),
       .load_sel  ({ld_long.mrr, ld_long.mrw}),
       .load_phase(long_phase),
       .pend_sel  ({pd_long.mrr, pd_long.mrw}),
+      .load_cnt  (1'b1),
+      .pend_cnt  (1'b1),
       .allowed   (mr_ok),
       .ready_next(mr_rdy)
   );
@@ -444,9 +479,10 @@ module lx_bank_timers
   logic                  any_rdy;
 
   // REFAB and PDX to any command
-  lx_bank_timer #(
+  lx_bank_timer_group #(
+      .NUM_CNT(1),
       .NUM_SRC(2),
-      .CNT_W  (CNT_W)
+      .CNT_W  (FIELD_W)
   ) u_any (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -454,10 +490,12 @@ module lx_bank_timers
       .restart   (1'b0),
       .restart_ck('0),
       .src_le    ({gap_le[GAP_XP], gap_le[GAP_RFCAB]}),
-      .src_lat   ({gap_lat[GAP_XP], gap_lat[GAP_RFCAB]}),
+      .src_lat   ({field_lat[GAP_XP], field_lat[GAP_RFCAB]}),
       .load_sel  ({ld_short.pdx, ld_short.refab}),
       .load_phase(short_phase),
       .pend_sel  ({pd_short.pdx, pd_short.refab}),
+      .load_cnt  (1'b1),
+      .pend_cnt  (1'b1),
       .allowed   (any_ok),
       .ready_next(any_rdy)
   );
@@ -468,30 +506,36 @@ module lx_bank_timers
   // Each slot holds the window of one of the last four ACTs. The oldest slot
   // must have run out before the next ACT, which then takes it over.
   logic [     FAW_W-1:0]                 faw_oldest;
+  logic [   NUM_FAW-1:0]                 faw_load;
   logic [   NUM_FAW-1:0][NUM_PHASES-1:0] faw_slot_ok;
   logic [   NUM_FAW-1:0]                 faw_slot_rdy;
   logic [NUM_PHASES-1:0]                 faw_ok;
   logic                                  faw_rdy;
 
-  for (genvar k = 0; k < NUM_FAW; k++) begin : g_faw
-    lx_bank_timer #(
-        .NUM_SRC(1),
-        .CNT_W  (CNT_W)
-    ) u_faw (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .clear     (clear),
-        .restart   (1'b0),
-        .restart_ck('0),
-        .src_le    (gap_le[GAP_FAW]),
-        .src_lat   (gap_lat[GAP_FAW]),
-        .load_sel  (ld_long.act && faw_oldest == FAW_W'($unsigned(k))),
-        .load_phase(long_phase),
-        .pend_sel  (1'b0),
-        .allowed   (faw_slot_ok[k]),
-        .ready_next(faw_slot_rdy[k])
-    );
+  always_comb begin
+    for (int k = 0; k < NUM_FAW; k++) faw_load[k] = faw_oldest == FAW_W'($unsigned(k));
   end
+
+  lx_bank_timer_group #(
+      .NUM_CNT(NUM_FAW),
+      .NUM_SRC(1),
+      .CNT_W  (FIELD_W)
+  ) u_faw (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (clear),
+      .restart   (1'b0),
+      .restart_ck('0),
+      .src_le    (gap_le[GAP_FAW]),
+      .src_lat   (field_lat[GAP_FAW]),
+      .load_sel  (ld_long.act),
+      .load_phase(long_phase),
+      .pend_sel  (1'b0),
+      .load_cnt  (faw_load),
+      .pend_cnt  ('0),
+      .allowed   (faw_slot_ok),
+      .ready_next(faw_slot_rdy)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) faw_oldest <= '0;
@@ -587,20 +631,31 @@ module lx_bank_timers
   end
 
   for (genvar k = 0; k < NUM_CH; k++) begin : g_chan
-    lx_bank_timer #(
+    localparam int WIDTH = CH_RESTART[k] ? RESTART_W : FIELD_W;
+
+    logic [NUM_PHASES-1:0][WIDTH-1:0] ch_lat;
+
+    always_comb begin
+      for (int q = 0; q < NUM_PHASES; q++) ch_lat[q] = gap_lat[CH_GAP[k]][q][WIDTH-1:0];
+    end
+
+    lx_bank_timer_group #(
+        .NUM_CNT(1),
         .NUM_SRC(1),
-        .CNT_W  (CNT_W)
+        .CNT_W  (WIDTH)
     ) u_timer (
         .clk       (clk),
         .rst_n     (rst_n),
         .clear     (clear && !CH_RESTART[k]),
         .restart   (clear && CH_RESTART[k]),
-        .restart_ck(ch_restart_ck[k]),
+        .restart_ck(ch_restart_ck[k][WIDTH-1:0]),
         .src_le    (gap_le[CH_GAP[k]]),
-        .src_lat   (gap_lat[CH_GAP[k]]),
+        .src_lat   (ch_lat),
         .load_sel  (ch_load[k]),
         .load_phase(ch_long[k] ? long_phase : short_phase),
         .pend_sel  (ch_pend[k]),
+        .load_cnt  (1'b1),
+        .pend_cnt  (1'b1),
         .allowed   (ch_ok[k]),
         .ready_next(ch_rdy[k])
     );

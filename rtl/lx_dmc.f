@@ -29,6 +29,7 @@ rtl/lx_fsc_chg.sv
 rtl/lx_phyif_wr.sv
 rtl/lx_phyif_rd.sv
 rtl/lx_bank_timer.sv
+rtl/lx_bank_timer_group.sv
 rtl/lx_bank_timers.sv
 rtl/lx_bank_machine.sv
 rtl/lx_bank_pick.sv

@@ -5,6 +5,7 @@ rtl/lx_cand_if.sv
 rtl/lx_cmd_if.sv
 rtl/lx_ref_if.sv
 rtl/lx_bank_timer.sv
+rtl/lx_bank_timer_group.sv
 rtl/lx_bank_timers.sv
 rtl/lx_bank_machine.sv
 rtl/lx_bank_pick.sv
