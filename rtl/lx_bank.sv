@@ -79,7 +79,7 @@ module lx_bank
   logic    [NUM_BANKS-1:0]                issue_close;
   logic    [          1:0]                recent_valid;
   logic    [          1:0][   QIDX_W-1:0] recent_qidx;
-  lx_cmd_t [NUM_BANKS-1:0]                bank_cmd_q;
+  lx_cmd_t                                bank_cmd_q;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     assign cand_rank[b] = cand.best[b].rank;
@@ -103,7 +103,7 @@ module lx_bank
         .issue_act      (issue_act[b]),
         .issue_col      (issue_col[b]),
         .issue_close    (issue_close[b]),
-        .issue_row      (bank_cmd_q[b].addr),
+        .issue_row      (bank_cmd_q.addr),
         .open           (open[b]),
         .open_row       (open_row[b]),
         .want_long      (want_long[b]),
@@ -219,18 +219,18 @@ module lx_bank
   // ---------------------------------------------------------------------------
   // Choice
   // ---------------------------------------------------------------------------
-  logic    [NUM_BANKS-1:0][QIDX_W-1:0] bank_qidx_q;
-  logic    [NUM_BANKS-1:0]             cand_live;
-  lx_cmd_t                             chan_long_q;
-  logic                                chan_long_switch_q;
-  lx_cmd_e                             chan_short_cmd_q;
-  logic    [         15:0]             chan_short_hot_q;
-  logic    [   BANK_W-1:0]             chan_short_bank_q;
-  logic                                chan_short_seq_q;
-  logic                                chan_short_ref_q;
-  logic                                chan_short_pwr_q;
-  logic                                short_priority_q;
-  logic                                refreshed;
+  logic    [QIDX_W-1:0] bank_qidx_q;
+  logic                 cand_live;
+  lx_cmd_t              chan_long_q;
+  logic                 chan_long_switch_q;
+  lx_cmd_e              chan_short_cmd_q;
+  logic    [      15:0] chan_short_hot_q;
+  logic    [BANK_W-1:0] chan_short_bank_q;
+  logic                 chan_short_seq_q;
+  logic                 chan_short_ref_q;
+  logic                 chan_short_pwr_q;
+  logic                 short_priority_q;
+  logic                 refreshed;
 
   lx_bank_pick u_pick (
       .clk               (clk),
@@ -294,11 +294,21 @@ module lx_bank
 
   // A column command issues only while its entry is still the bank's
   // candidate, because the scheduler retires exactly the presented entry.
+  logic              win_cand_valid;
+  logic [QIDX_W-1:0] win_cand_qidx;
+
   always_comb begin
+    win_cand_valid = 1'b0;
+    win_cand_qidx  = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      cand_live[b] = cand.cand_valid[b] && (cand.best[b].qidx == bank_qidx_q[b]);
+      if (long_win_q[b]) begin
+        win_cand_valid = cand.cand_valid[b];
+        win_cand_qidx  = cand.best[b].qidx;
+      end
     end
   end
+
+  assign cand_live = win_cand_valid && (win_cand_qidx == bank_qidx_q);
 
   lx_bank_issue u_issue (
       .clk               (clk),

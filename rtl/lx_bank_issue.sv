@@ -9,20 +9,20 @@ module lx_bank_issue
     input logic rst_n,
 
     // Choice from the last cycle
-    input lx_cmd_t [NUM_BANKS-1:0]             bank_cmd_q,
-    input logic    [NUM_BANKS-1:0][QIDX_W-1:0] bank_qidx_q,
-    input logic    [NUM_BANKS-1:0]             cand_live,
-    input logic    [  NUM_BANKS:0]             long_win_q,
-    input logic    [  NUM_BANKS:0]             short_win_q,
-    input lx_cmd_t                             chan_long_q,
-    input logic                                chan_long_switch_q,
-    input lx_cmd_e                             chan_short_cmd_q,
-    input logic    [         15:0]             chan_short_hot_q,
-    input logic    [   BANK_W-1:0]             chan_short_bank_q,
-    input logic                                chan_short_seq_q,
-    input logic                                chan_short_ref_q,
-    input logic                                chan_short_pwr_q,
-    input logic                                short_priority_q,
+    input lx_cmd_t               bank_cmd_q,
+    input logic    [ QIDX_W-1:0] bank_qidx_q,
+    input logic                  cand_live,
+    input logic    [NUM_BANKS:0] long_win_q,
+    input logic    [NUM_BANKS:0] short_win_q,
+    input lx_cmd_t               chan_long_q,
+    input logic                  chan_long_switch_q,
+    input lx_cmd_e               chan_short_cmd_q,
+    input logic    [       15:0] chan_short_hot_q,
+    input logic    [ BANK_W-1:0] chan_short_bank_q,
+    input logic                  chan_short_seq_q,
+    input logic                  chan_short_ref_q,
+    input logic                  chan_short_pwr_q,
+    input logic                  short_priority_q,
 
     // Requests in this cycle
     input logic               seq_req,
@@ -95,16 +95,13 @@ module lx_bank_issue
   lx_cmd_t                 short_fields;
   logic    [NUM_BANKS-1:0] chan_bank_hot;
 
+  // The bank command register is zero when no bank won
   always_comb begin
-    long_fields = long_win_q[CHAN] ? chan_long_q : '0;
-    long_qidx   = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (long_win_q[b]) begin
-        long_fields = long_fields | bank_cmd_q[b];
-        long_qidx   = long_qidx | bank_qidx_q[b];
-      end
-    end
+    long_fields = bank_cmd_q;
+    if (long_win_q[CHAN]) long_fields = long_fields | chan_long_q;
   end
+
+  assign long_qidx = bank_qidx_q;
 
   always_comb begin
     chan_bank_hot                    = '0;
@@ -179,7 +176,7 @@ module lx_bank_issue
     long_state_ok = long_win_q[CHAN] && all_closed && chan_long_live;
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (long_win_q[b])
-        long_state_ok = long_is_act ? !open[b] : open[b] && (!long_is_col || cand_live[b]);
+        long_state_ok = long_is_act ? !open[b] : open[b] && (!long_is_col || cand_live);
     end
   end
 
@@ -214,10 +211,10 @@ module lx_bank_issue
     if (long_win_q[CHAN]) long_mask = (chan_long_q.cmd == CMD_MRR) ? mrr_now : allbank_now;
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (long_win_q[b]) begin
-        case (bank_cmd_q[b].cmd)
+        case (bank_cmd_q.cmd)
           CMD_ACT: long_mask = act_now[b];
           CMD_RD:  long_mask = rd_now[b];
-          default: long_mask = bank_cmd_q[b].masked ? wrm_now[b] : wr_now[b];
+          default: long_mask = bank_cmd_q.masked ? wrm_now[b] : wr_now[b];
         endcase
       end
     end

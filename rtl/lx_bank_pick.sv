@@ -51,19 +51,19 @@ module lx_bank_pick
     input logic                 wake_active,
 
     // Choice, registered
-    output lx_cmd_t [NUM_BANKS-1:0]             bank_cmd_q,
-    output logic    [NUM_BANKS-1:0][QIDX_W-1:0] bank_qidx_q,
-    output logic    [  NUM_BANKS:0]             long_win_q,
-    output logic    [  NUM_BANKS:0]             short_win_q,
-    output lx_cmd_t                             chan_long_q,
-    output logic                                chan_long_switch_q,
-    output lx_cmd_e                             chan_short_cmd_q,
-    output logic    [         15:0]             chan_short_hot_q,
-    output logic    [   BANK_W-1:0]             chan_short_bank_q,
-    output logic                                chan_short_seq_q,
-    output logic                                chan_short_ref_q,
-    output logic                                chan_short_pwr_q,
-    output logic                                short_priority_q
+    output lx_cmd_t               bank_cmd_q,
+    output logic    [ QIDX_W-1:0] bank_qidx_q,
+    output logic    [NUM_BANKS:0] long_win_q,
+    output logic    [NUM_BANKS:0] short_win_q,
+    output lx_cmd_t               chan_long_q,
+    output logic                  chan_long_switch_q,
+    output lx_cmd_e               chan_short_cmd_q,
+    output logic    [       15:0] chan_short_hot_q,
+    output logic    [ BANK_W-1:0] chan_short_bank_q,
+    output logic                  chan_short_seq_q,
+    output logic                  chan_short_ref_q,
+    output logic                  chan_short_pwr_q,
+    output logic                  short_priority_q
 );
 
   localparam int CHAN = NUM_BANKS;
@@ -404,9 +404,33 @@ module lx_bank_pick
     end
   end
 
+  // Only the winning bank's proposal is kept, because no other is read. The
+  // issue stage reads it without a valid bit, so it is reset to zero.
+  lx_cmd_t              win_cmd;
+  logic    [QIDX_W-1:0] win_qidx;
+
+  always_comb begin
+    win_cmd  = '0;
+    win_qidx = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (long_win[b]) begin
+        win_cmd  = win_cmd | long_cmd[b];
+        win_qidx = win_qidx | long_qidx[b];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    bank_cmd_q         <= long_cmd;
-    bank_qidx_q        <= long_qidx;
+    if (!rst_n) begin
+      bank_cmd_q  <= '0;
+      bank_qidx_q <= '0;
+    end else begin
+      bank_cmd_q  <= win_cmd;
+      bank_qidx_q <= win_qidx;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     chan_long_q        <= chan_long_cmd;
     chan_long_switch_q <= seq_switch;
   end
