@@ -214,3 +214,13 @@ reproduced by a test before it was fixed.
      - Serious
      - The oldest ready entry over the age cap turns the mode to its direction and holds it until it issues, a full write buffer still first. While it holds, only entries of its direction are eligible, and a kept candidate of the other direction is released
      - Scheduler unit cases (a lone write and a lone read beside a stream with no turnaround gap), assertion ``a_bank_oldest``, ``refresh_reads`` top test and its regression seeds
+   * - C13
+     - The bank unit was larger than its function needs. Each of the 32 per-bank timing counters decoded its own gap sources, phase thresholds and held count, although at most one bank of a group loads in a cycle, and all 52 counters were 14 bits wide, although 19 of the 28 gaps are one 12-bit timing field
+     - Minor
+     - The counters of a group (PRE and REFPB to ACT, tRCD, tRAS and column to PRE of each bank, the four tFAW slots) share one source select, one set of phase thresholds and one held count. Counters of one field are 12 bits, tSR and tCKE 13 bits for their restart, and sums keep 14 bits. ``lx_bank`` synthesizes to 23,535 cells instead of 27,361 together with C14
+     - Bank unit test, whose log matches the earlier revision's in every CK figure. The ``util_rd``, ``util_mix``, ``util_seq``, ``refresh_reads``, ``random``, ``dvfs_stress``, ``power_bursty`` and ``fw_mr`` top tests, whose logs match the earlier revision's line for line, and the command traces of ``util_rd`` and ``util_mix``, which match CK for CK
+   * - C14
+     - The slot arbiter registered the proposals of all eight banks for the issue stage, which reads only the winner's, and compared the candidate index of every bank
+     - Minor
+     - The arbiter registers the winning proposal only, reset to zero, and the issue stage checks one candidate index
+     - As C13

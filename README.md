@@ -49,7 +49,7 @@ The commands below run from the repository root.
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make coverage` | Line and branch coverage of the shipped RTL over the unit tests and `make top`, and the count of every cover point. Fails below 90 % of lines or branches or on a cover point never hit (not run in CI, see the known issues) |
 | `make model` | Murphi models of the ordering protocol and the scheduler pipeline (needs `rumur`, not run in CI) |
-| `make synth` | Synthesis of the full-size block with the OpenROAD flow for ASAP7, setup at the slow corner and hold at the fast corner at 400 MHz (not run in CI) |
+| `make synth` | Synthesis of the full-size block with the OpenROAD flow for ASAP7, setup at the slow corner and hold at the fast corner at 400 MHz. With `LX_UNIT=lx_<unit>_flat` it synthesizes one unit's layout wrapper instead (not run in CI) |
 | `make pnr` | Layout of each unit with the stock flow from one config and one SDC, then `syn/pnr_check.py` on the reports (not run in CI) |
 | `make gl-sim` | The synthesized netlist with the platform's cell models in Verilator, one short random test at 3200 MT/s with refresh (not run in CI) |
 | `make gl-reset` | The synthesized netlist started from X in Icarus, every control output known after the specification's minimum reset (not run in CI) |
@@ -122,6 +122,7 @@ Each names the make target that measured it.
 | Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | 3,444 cells, +675.0 ps setup, +8.2 ps hold, 7,207 um, 0 violations | `make pnr PNR_UNITS=lx_refresh_flat` |
 | Layout of `lx_fsc`, same figures | no negative slack, no DRC | 3,988 cells, +571.9 ps setup, +12.8 ps hold, 14,130 um, 0 violations | `make pnr PNR_UNITS=lx_fsc_flat` |
 | Layout of `lx_phyif`, same figures | no negative slack, no DRC | 19,243 cells, +414.8 ps setup, +11.6 ps hold, 74,414 um, 0 violations (before the reset register) | `make pnr PNR_UNITS=lx_phyif_flat` |
+| Cells of `lx_bank` after synthesis of its layout wrapper | at most 40,000 to be laid out whole | 23,535, with +97.7 ps setup slack at the slow corner under the port budgets | `make synth LX_UNIT=lx_bank_flat` |
 | Cells after synthesis of the whole block | none | 191,070 with 12 `fakeregfile_64x64` macros | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +471.9 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
 | Worst hold slack, fast corner, same netlist | 0 ps or more | -23.6 ps (see the known issues) | `make synth` |
