@@ -5,7 +5,7 @@ SYN_WORK   := $(abspath $(BUILD)/syn)
 PNR_WORK   := $(abspath $(BUILD)/pnr)
 ORFS_MAKE  := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) LX_ROOT=$(CURDIR)
 PNR_UNITS  ?= lx_refresh_flat lx_fsc_flat lx_phyif_flat lx_axi_port_flat lx_optab_flat \
-              lx_bank_flat lx_sched_flat
+              lx_bank_flat lx_sched_reduced_flat
 
 .PHONY: synth pnr flow-home
 
