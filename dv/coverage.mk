@@ -5,6 +5,8 @@
 COV_DIR      := $(BUILD)/cov
 COV_BIN      := $(COV_DIR)/top/Vtb_dmc
 COV_FLAGS    := --coverage-line --coverage-user
+COV_SPEED    := --output-groups 0 -MAKEFLAGS OPT_FAST=-O0
+COV_BUILDS   ?= 4
 COV_LINE     := 90
 COV_BRANCH   := 90
 COV_PAR      ?= $(JOBS)
@@ -21,17 +23,24 @@ cov_module    = $(wildcard rtl/chk/lx_$(if $(filter regs,$(1)),optab,$(1))_cov.s
 .PHONY: cov-build cov-report
 .SECONDEXPANSION:
 
-cov-build: $(COV_BIN) $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)/Vtb)
+# The unit builds run beside the top-level build, which keeps few cores busy
+# once only its largest files are left to compile.
+cov-build:
+	@$(MAKE) --no-print-directory -j $(COV_BUILDS) $(COV_BIN) \
+	  $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)/Vtb)
 
+# The runs are short, so the generated C++ is compiled at -O0 and ungrouped.
+# At -O1 the test program and the two channel models, each a single function
+# of about 10 MB, take most of the build.
 $(COV_BIN): $(TOP_SRCS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) -MAKEFLAGS OPT_FAST=-O1 --timescale 1ps/1ps -f $(RTL_F) -f $(CHK_F) -f $(SIM_F) \
+	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) $(COV_SPEED) --timescale 1ps/1ps -f $(RTL_F) -f $(CHK_F) -f $(SIM_F) \
 	  -f dv/models/models.f -f dv/tb/tb.f --top-module tb_dmc -Mdir $(@D) -o Vtb_dmc \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
 $(COV_DIR)/unit/%/Vtb: $(TOP_SRCS) $$(wildcard dv/unit/$$*/*)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) -f $(SIM_F) -f dv/unit/$*/tb.f $(call cov_module,$*) \
+	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) $(COV_SPEED) -f $(SIM_F) -f dv/unit/$*/tb.f $(call cov_module,$*) \
 	  --top-module tb_$* -CFLAGS -I$(CURDIR)/sw -Mdir $(@D) -o Vtb \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 

@@ -327,6 +327,72 @@ localparam int PWR_POSTPONE = 16;
 localparam int PWR_PULLIN = 8;
 localparam int PWR_WAKE_SR_IDLE = 600;
 
+// ---------------------------------------------------------------------------
+// Wake races: an address presented as the channel enters an idle state
+// ---------------------------------------------------------------------------
+// The entry request follows idleness by one cycle, so an address presented a
+// cycle or two before the entry still lets PDE or SRE issue, and the exit
+// then waits for tCKE or tSR. The address is swept across the entry a cycle
+// at a time, so at some lead the exit lands in a later phase slot.
+localparam int PWR_RACE_LEADS = 12;
+
+function automatic bit [AXI_ADDR_W-1:0] race_address();
+  return AXI_ADDR_W'($urandom_range(4095)) << 6;
+endfunction
+
+// Idle cycles from the end of a burst to the entry
+task automatic race_delay(lx_pwr_e state, output longint delay);
+  longint    from;
+  lx_axi_txn txn;
+  txn = block_burst(LEADER, 0, 1'b0, race_address());
+  wait_idle(2'b01);
+  from = cycle;
+  wait_power(LEADER, state, PWR_WAKE_SR_IDLE + PWR_SR_SLACK + 2000, "race delay");
+  delay = first_step(LEADER, state, from) - from;
+endtask
+
+task automatic race_entry(lx_pwr_e state, int point);
+  longint    delay;
+  longint    from;
+  longint    push_cycle;
+  longint    done_cycle;
+  longint    entry;
+  longint    woke;
+  lx_axi_txn txn;
+  string     what;
+  if (state == PWR_PD) set_power_regs(LEADER, PWR_PD_IDLE, 1'b0, 0);
+  else set_power_regs(LEADER, PWR_PD_IDLE, 1'b1, PWR_WAKE_SR_IDLE);
+  race_delay(state, delay);
+
+  for (int lead = 0; lead < PWR_RACE_LEADS; lead++) begin
+    what = $sformatf("%s race at point %0d, lead %0d", state == PWR_PD ? "PD" : "SR", point, lead);
+    txn  = block_burst(LEADER, $urandom_range(NUM_PORTS - 1), 1'b0, race_address());
+    wait_idle(2'b01);
+    from = cycle;
+    if (delay > lead) wait_cycles(int'(delay) - lead);
+    push_cycle = cycle;
+    txn        = block_burst(LEADER, $urandom_range(NUM_PORTS - 1), lead[0], race_address());
+    wait_idle(2'b01);
+    done_cycle = cycle;
+
+    // An entry before the burst was served must have been left in time
+    entry      = first_step(LEADER, state, from);
+    if (entry >= 0 && entry <= done_cycle) begin
+      woke = first_step(LEADER, PWR_ACTIVE, entry);
+      if (woke < 0 || woke > done_cycle)
+        lx_error($sformatf("%s: channel not woken for the burst", what));
+      else if (woke - (entry > push_cycle ? entry : push_cycle) > PWR_WAKE_LIMIT)
+        lx_error($sformatf(
+                 "%s: woke %0d cycles after the address, limit %0d",
+                 what,
+                 woke - push_cycle,
+                 PWR_WAKE_LIMIT
+                 ));
+      if (entry >= push_cycle) lx_cover($sformatf("race_%s_met", state == PWR_PD ? "pd" : "sr"));
+    end
+  end
+endtask
+
 task automatic test_power_wake();
   int     interval;
   int     stay;
@@ -374,6 +440,18 @@ task automatic test_power_wake();
   wake_by_axi(LEADER, 1'b0, "read in self-refresh");
   wait_power(LEADER, PWR_SR, PWR_WAKE_SR_IDLE + PWR_SR_SLACK + 2000, "idle with SR_EN");
   wake_by_axi(LEADER, 1'b1, "write in self-refresh");
+
+  // Addresses that meet the entry, at every point
+  u_pmic.set_default(ANSWER_ACK, 400.0);
+  u_clkc.set_default(ANSWER_ACK, 200.0);
+  for (int point = 0; point < NUM_POINTS; point++) begin
+    if (point != 0) begin
+      set_power_regs(LEADER, PWR_PD_IDLE, 1'b0, 0);
+      expect_change(LEADER, point, DVFS_DONE, CAUSE_NONE);
+    end
+    race_entry(PWR_PD, point);
+    race_entry(PWR_SR, point);
+  end
   set_power_regs(LEADER, 0, 1'b0, 0);
   wait_cycles(200);
 endtask
@@ -444,6 +522,33 @@ task automatic test_power_mr();
   // Traffic still runs afterwards
   run_ports(LEADER, gen, 20);
   wait_idle(2'b01);
+
+  // The same commands at the slower points, where tXP and tXSR end inside a
+  // cycle and so place the command in a later phase slot
+  u_pmic.set_default(ANSWER_ACK, 400.0);
+  u_clkc.set_default(ANSWER_ACK, 200.0);
+  for (int point = 1; point < NUM_POINTS; point++) begin
+    logic [MR_W-1:0] value;
+    value = 8'h3a + 8'(point);
+    set_power_regs(LEADER, PWR_PD_IDLE, 1'b0, 0);
+    expect_change(LEADER, point, DVFS_DONE, CAUSE_NONE);
+    wait_power(LEADER, PWR_PD, 2000, $sformatf("idle at point %0d", point));
+    mr_in_sleep(1'b0, value, $sformatf("MRW in power-down at point %0d", point));
+    wait_power(LEADER, PWR_PD, 2000, $sformatf("idle after MRW at point %0d", point));
+    mr_in_sleep(1'b1, value, $sformatf("MRR in power-down at point %0d", point));
+
+    value = ~value;
+    set_power_regs(LEADER, PWR_PD_IDLE, 1'b1, PWR_WAKE_SR_IDLE);
+    wait_power(LEADER, PWR_SR, PWR_WAKE_SR_IDLE + PWR_SR_SLACK + 2000,
+               $sformatf("idle with SR_EN at point %0d", point));
+    mr_in_sleep(1'b0, value, $sformatf("MRW in self-refresh at point %0d", point));
+    wait_power(LEADER, PWR_SR, PWR_WAKE_SR_IDLE + PWR_SR_SLACK + 2000,
+               $sformatf("idle after MRW at point %0d", point));
+    mr_in_sleep(1'b1, value, $sformatf("MRR in self-refresh at point %0d", point));
+
+    run_ports(LEADER, gen, 10);
+    wait_idle(2'b01);
+  end
 endtask
 
 // ---------------------------------------------------------------------------
