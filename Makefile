@@ -21,7 +21,7 @@ UNITS        := $(notdir $(wildcard dv/unit/*))
 all: lint elab test
 
 # The test command of the README, run by CI
-ci: lint elab test top-dvfs_1000 regress formal mutants
+ci: lint elab test top-dvfs_1000 regress formal mutants coverage
 
 # -----------------------------------------------------------------------------
 # Lint and elaboration

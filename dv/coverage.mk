@@ -6,7 +6,6 @@ COV_DIR      := $(BUILD)/cov
 COV_BIN      := $(COV_DIR)/top/Vtb_dmc
 COV_FLAGS    := --coverage-line --coverage-user
 COV_SPEED    := --output-groups 0 -MAKEFLAGS OPT_FAST=-O0
-COV_BUILDS   ?= 4
 COV_LINE     := 90
 COV_BRANCH   := 90
 COV_PAR      ?= $(JOBS)
@@ -20,14 +19,19 @@ COV_RUNS     := $(addprefix unit-,$(COV_UNITS)) \
 # Cover module bound into a unit testbench, if the unit has one
 cov_module    = $(wildcard rtl/chk/lx_$(if $(filter regs,$(1)),optab,$(1))_cov.sv)
 
-.PHONY: cov-build cov-report
+.PHONY: cov-build cov-build-units cov-report
 .SECONDEXPANSION:
 
-# The unit builds run beside the top-level build, which keeps few cores busy
-# once only its largest files are left to compile.
+# The unit builds run one after another beside the top-level build, which
+# keeps few cores busy once only its largest files are left. They are started
+# as two plain sub-makes, because under a make jobserver Verilator drops its
+# own -j and every build would share the parent's job slots.
 cov-build:
-	@$(MAKE) --no-print-directory -j $(COV_BUILDS) $(COV_BIN) \
-	  $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)/Vtb)
+	@$(MAKE) --no-print-directory cov-build-units & units=$$!; \
+	$(MAKE) --no-print-directory $(COV_BIN); top=$$?; \
+	wait $$units; units=$$?; [ $$top -eq 0 ] && [ $$units -eq 0 ]
+
+cov-build-units: $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)/Vtb)
 
 # The runs are short, so the generated C++ is compiled at -O0 and ungrouped.
 # At -O1 the test program and the two channel models, each a single function

@@ -67,6 +67,9 @@ package lx_cov_pkg;
     // -------------------------------------------------------------------------
     // PHY command slots
     // -------------------------------------------------------------------------
+    // Every kind may start at any CK. A kind leaves slot 0 only when a gap
+    // of an earlier command ends inside a cycle, so some bins need the slower
+    // points or an address that meets an idle entry.
     covergroup cg_slot;
       cp_cmd: coverpoint slot_cmd {
         bins act = {CMD_ACT};

@@ -39,7 +39,7 @@ The commands below run from the repository root.
 
 | Command | What it does |
 |---|---|
-| `make ci` | The test command, as run by CI: `lint`, `elab`, `test`, `top-dvfs_1000`, `regress`, `formal` and `mutants` |
+| `make ci` | The test command, as run by CI: `lint`, `elab`, `test`, `top-dvfs_1000`, `regress`, `formal`, `mutants` and `coverage` |
 | `make lint` | Verilator `-Wall` and slang on the shipped file list |
 | `make elab` | Yosys elaboration, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | Unit testbenches and the top-level tests, the latter run in parallel on one build (`make top-<name>` runs one) |
@@ -47,7 +47,7 @@ The commands below run from the repository root.
 | `make regress-nightly` | The longer list `dv/tests/cases/regress_nightly.txt` (not run in CI) |
 | `make formal` | SymbiYosys proofs: queue ordering on `lx_sched`, self-refresh only when drained on `lx_fsc`, per-ID read order on the port reorder buffer |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
-| `make coverage` | Line and branch coverage of the shipped RTL over the unit tests and `make top`, and the count of every cover point. Fails below 90 % of lines or branches or on a cover point never hit (not run in CI, see the known issues) |
+| `make coverage` | Line and branch coverage of the shipped RTL over the unit tests and `make top`, and the count of every cover point. Fails below 90 % of lines or branches or on a cover point never hit |
 | `make model` | Murphi models of the ordering protocol and the scheduler pipeline (needs `rumur`, not run in CI) |
 | `make synth` | Synthesis of the full-size block with the OpenROAD flow for ASAP7, setup at the slow corner and hold at the fast corner at 400 MHz (not run in CI) |
 | `make pnr` | Layout of each unit with the stock flow from one config and one SDC, then `syn/pnr_check.py` on the reports (not run in CI) |
