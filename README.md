@@ -126,6 +126,9 @@ Each names the make target that measured it.
 | Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +471.9 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
 | Worst hold slack, fast corner, same netlist | 0 ps or more | -23.6 ps (see the known issues) | `make synth` |
 | Netlist started from X in Icarus, `rst_n` low for two cycles | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported | `make gl-reset` |
+| Line coverage of the shipped RTL over the unit tests and the top-level tests | at least 90 % | 99.0 % of 593 line points | `make coverage` |
+| Branch coverage, same runs | at least 90 % | 99.0 % of 886 branch points | `make coverage` |
+| Cover points hit, same runs | every one | 180 of 193 (see the known issues) | `make coverage` |
 
 The utilization is the share of CK with read or write data on the data bus at
 the PHY pins over a 12,000-cycle window after warm-up. The synthesis figures
@@ -140,7 +143,7 @@ without failing it.
 | Item | Reason |
 |---|---|
 | `dvfs_overhead` fails | The idle slow-down from point 0 to point 1 costs 65.0 and 65.5 cycles of controller overhead against the target of 64. This is the second attempt (71.5 before the delay codes were loaded back to back), so the miss is listed with its best figure. The other cases are 31.8 to 56.0 cycles |
-| Coverage is not in CI | `make coverage` last ran on the revision before the power-state, reset-tree and scheduler fixes. It gave 98.8 % of line points and 99.0 % of branch points, and 15 of 192 cover points were never hit: the five abort causes of a standalone instance, and ten port cover-group bins from a sampling fault that has since been fixed but not measured again. Its top-level build took about an hour on the shared machine, so it was not added to CI |
+| Coverage fails on 13 cover points | `make coverage` is part of `make ci` and meets the line and branch targets, but 13 of 193 cover points are never hit, so it fails and `make ci` fails with it. Five are abort causes of a standalone instance (clock nack and timeout, PMIC timeout, drain timeout, fatal), whose top-level tests are still to be added. The other eight are command slots: MRR in slot 1, PDE and PDX in slots 1 to 3 and SRX in slot 3. The specification allows them, and the stimulus each needs is given in the testbench document, section 5.5 |
 | Hold at the fast corner | The synthesized netlist misses hold by 23.6 ps where a reorder-buffer slot flop drives the read address of its register-file macro directly, against the macro's 50 ps hold time. `make synth` repairs setup only, so the layout flow must add delay on these paths |
 | Layout | The refresh unit, the sequencer and the PHY interface have been laid out (the PHY interface on the revision before the reset register). The ports, the tables, the bank machines and the scheduler have not |
 | Gate-level simulation | `make gl-sim` has not been run to the end. Verilator converts the netlist and the testbench in about 20 minutes at a peak of 5 GB, and then compiles 258 C++ files, which took longer than the shared build machine allowed |
