@@ -33,9 +33,9 @@ cov-build:
 
 cov-build-units: $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)/Vtb)
 
-# The runs are short, so the generated C++ is compiled at -O0 and ungrouped.
-# At -O1 the test program and the two channel models, each a single function
-# of about 10 MB, take most of the build.
+# Compiled at -O0 and ungrouped, because the coverage counters slow a run
+# about ninefold at either level while -O1 compiles several times slower.
+# Grouped, the three 10 MB files of the testbench can share one group.
 $(COV_BIN): $(TOP_SRCS)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) $(COV_SPEED) --timescale 1ps/1ps -f $(RTL_F) -f $(CHK_F) -f $(SIM_F) \
