@@ -5,6 +5,7 @@
 COV_DIR      := $(BUILD)/cov
 COV_BIN      := $(COV_DIR)/top/Vtb_dmc
 COV_FLAGS    := --coverage-line --coverage-user
+COV_SPEED    := --output-groups 0 -MAKEFLAGS OPT_FAST=-O0
 COV_LINE     := 90
 COV_BRANCH   := 90
 COV_PAR      ?= $(JOBS)
@@ -18,20 +19,32 @@ COV_RUNS     := $(addprefix unit-,$(COV_UNITS)) \
 # Cover module bound into a unit testbench, if the unit has one
 cov_module    = $(wildcard rtl/chk/lx_$(if $(filter regs,$(1)),optab,$(1))_cov.sv)
 
-.PHONY: cov-build cov-report
+.PHONY: cov-build cov-build-units cov-report
 .SECONDEXPANSION:
 
-cov-build: $(COV_BIN) $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)/Vtb)
+# The unit builds run one after another beside the top-level build, which
+# keeps few cores busy once only its largest files are left. They are started
+# as two plain sub-makes, because under a make jobserver Verilator drops its
+# own -j and every build would share the parent's job slots.
+cov-build:
+	@$(MAKE) --no-print-directory cov-build-units & units=$$!; \
+	$(MAKE) --no-print-directory $(COV_BIN); top=$$?; \
+	wait $$units; units=$$?; [ $$top -eq 0 ] && [ $$units -eq 0 ]
 
+cov-build-units: $(foreach unit,$(COV_UNITS),$(COV_DIR)/unit/$(unit)/Vtb)
+
+# Compiled at -O0 and ungrouped, because the coverage counters slow a run
+# about ninefold at either level while -O1 compiles several times slower.
+# Grouped, the three 10 MB files of the testbench can share one group.
 $(COV_BIN): $(TOP_SRCS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) -MAKEFLAGS OPT_FAST=-O1 --timescale 1ps/1ps -f $(RTL_F) -f $(CHK_F) -f $(SIM_F) \
+	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) $(COV_SPEED) --timescale 1ps/1ps -f $(RTL_F) -f $(CHK_F) -f $(SIM_F) \
 	  -f dv/models/models.f -f dv/tb/tb.f --top-module tb_dmc -Mdir $(@D) -o Vtb_dmc \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 
 $(COV_DIR)/unit/%/Vtb: $(TOP_SRCS) $$(wildcard dv/unit/$$*/*)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) -f $(SIM_F) -f dv/unit/$*/tb.f $(call cov_module,$*) \
+	$(VERILATOR) $(VFLAGS) $(COV_FLAGS) $(COV_SPEED) -f $(SIM_F) -f dv/unit/$*/tb.f $(call cov_module,$*) \
 	  --top-module tb_$* -CFLAGS -I$(CURDIR)/sw -Mdir $(@D) -o Vtb \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 

@@ -39,7 +39,7 @@ The commands below run from the repository root.
 
 | Command | What it does |
 |---|---|
-| `make ci` | The test command, as run by CI: `lint`, `elab`, `test`, `top-dvfs_1000`, `regress`, `formal` and `mutants` |
+| `make ci` | The test command, as run by CI: `lint`, `elab`, `test`, `top-dvfs_1000`, `regress`, `formal`, `mutants` and `coverage` |
 | `make lint` | Verilator `-Wall` and slang on the shipped file list |
 | `make elab` | Yosys elaboration, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | Unit testbenches and the top-level tests, the latter run in parallel on one build (`make top-<name>` runs one) |
@@ -47,7 +47,7 @@ The commands below run from the repository root.
 | `make regress-nightly` | The longer list `dv/tests/cases/regress_nightly.txt` (not run in CI) |
 | `make formal` | SymbiYosys proofs: queue ordering on `lx_sched`, self-refresh only when drained on `lx_fsc`, per-ID read order on the port reorder buffer |
 | `make mutants` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
-| `make coverage` | Line and branch coverage of the shipped RTL over the unit tests and `make top`, and the count of every cover point. Fails below 90 % of lines or branches or on a cover point never hit (not run in CI, see the known issues) |
+| `make coverage` | Line and branch coverage of the shipped RTL over the unit tests and `make top`, and the count of every cover point. Fails below 90 % of lines or branches or on a cover point never hit |
 | `make model` | Murphi models of the ordering protocol and the scheduler pipeline (needs `rumur`, not run in CI) |
 | `make synth` | Synthesis of the full-size block with the OpenROAD flow for ASAP7, setup at the slow corner and hold at the fast corner at 400 MHz. With `LX_UNIT=lx_<unit>_flat` it synthesizes one unit's layout wrapper instead (not run in CI) |
 | `make pnr` | Layout of each unit with the stock flow from one config and one SDC, then `syn/pnr_check.py` on the reports (not run in CI) |
@@ -136,6 +136,9 @@ Each names the make target that measured it.
 | Port reorder-buffer proof, 4 slots, 2 IDs | unbounded, or a stated depth | PASS, unbounded by induction over 4 steps, in 26 s. The cover run takes 6 s and reaches a beat of the later visit after every slot has been allocated twice at step 10 | `make formal-axi_port` |
 | Netlist started from X in Icarus, `rst_n` low for two cycles | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported | `make gl-reset` |
 | Netlist in Verilator with the platform's cell models, both instances, `random` test, seed 11, 60 bursts per port, 3200 MT/s, refresh on | test passes with reads checked and at least one refresh | passed. 92 reads and 88 writes checked on the leader, 90 and 90 on the follower, 20 and 15 refreshes, no unknown data. The target took 1,409 s with three jobs: 909 s in Verilator at a peak of 5.07 GB, about 480 s for the C++ at -O0 at a peak of 2.7 GB, and 18 s for the 12 us of simulated time | `make gl-sim` |
+| Line coverage of the shipped RTL over the unit tests and the top-level tests | at least 90 % | 99.0 % of 593 line points | `make coverage` |
+| Branch coverage, same runs | at least 90 % | 99.0 % of 886 branch points | `make coverage` |
+| Cover points hit, same runs | every one | 180 of 193 (see the known issues) | `make coverage` |
 
 The utilization is the share of CK with read or write data on the data bus at
 the PHY pins over a 12,000-cycle window after warm-up. The synthesis figures
@@ -150,7 +153,7 @@ without failing it.
 | Item | Reason |
 |---|---|
 | `dvfs_overhead` fails | The idle slow-down from point 0 to point 1 costs 65.0 and 65.5 cycles of controller overhead against the target of 64. This is the second attempt (71.5 before the delay codes were loaded back to back), so the miss is listed with its best figure. The other cases are 31.8 to 56.0 cycles |
-| Coverage is not in CI | `make coverage` last ran on the revision before the power-state, reset-tree and scheduler fixes. It gave 98.8 % of line points and 99.0 % of branch points, and 15 of 192 cover points were never hit: the five abort causes of a standalone instance, and ten port cover-group bins from a sampling fault that has since been fixed but not measured again. Its top-level build took about an hour on the shared machine, so it was not added to CI |
+| Coverage fails on 13 cover points | `make coverage` is part of `make ci` and meets the line and branch targets, but 13 of 193 cover points are never hit, so it fails and `make ci` fails with it. Five are abort causes of a standalone instance (clock nack and timeout, PMIC timeout, drain timeout, fatal), whose top-level tests are still to be added. The other eight are command slots: MRR in slot 1, PDE and PDX in slots 1 to 3 and SRX in slot 3. The specification allows them, and the stimulus each needs is given in the testbench document, section 5.5 |
 | Hold at the fast corner | The synthesized netlist misses hold by 23.6 ps where a reorder-buffer slot flop drives the read address of its register-file macro directly, against the macro's 50 ps hold time. `make synth` repairs setup only, so the layout flow must add delay on these paths |
 | Layout | The refresh unit, the sequencer and the PHY interface have been laid out (the PHY interface on the revision before the reset register). The ports, the tables, the bank machines and the scheduler have not |
 | Gate-level simulation | `make gl-sim` is not run in CI because its build takes about 24 minutes and 5 GB on the shared machine. More than half of the Verilator time is spent inlining the 255,000 cell instances, and one build was stopped by the kernel when the shared machine ran out of memory. Verilator models the netlist in two states with every flop started at a random value, and the library's flop tables are replaced by plain flop models, so unknown values are checked only by `make gl-reset`. The target has not been shown to fail on a changed netlist, because each build takes so long |
