@@ -10,6 +10,15 @@ BEGIN {
   errors = 0
   printf "" > missed_file
   close(missed_file)
+
+  # Cover points listed as known issues, one "cover: <name>" line each
+  while (known_file != "" && (getline text < known_file) > 0) {
+    if (text ~ /^cover: /) {
+      sub(/^cover: */, "", text)
+      known[text] = 1
+    }
+  }
+  close(known_file)
 }
 
 /^# SystemC::Coverage-3$/ { next }
@@ -133,18 +142,31 @@ END {
   n = 0
   zero = 0
   fflush()
+  listed = 0
   for (name in points) {
-    printf "cover %-64s %d\n", name, points[name] | "sort"
+    note = ""
+    if (name in known) note = points[name] == 0 ? "  known issue" : "  hit, but listed as a known issue"
+    printf "cover %-64s %d%s\n", name, points[name], note | "sort"
     n++
     if (points[name] == 0) zero++
+    if (name in known) {
+      if (points[name] == 0) listed++
+      else errors++
+    }
   }
   close("sort")
+  for (name in known) {
+    if (!(name in points)) {
+      printf "coverage: known issue names no cover point: %s\n", name
+      errors++
+    }
+  }
   if (n == 0) {
     print "coverage: no cover points in the data"
     errors++
   }
-  printf "cover points: %d, %d hit, %d never hit\n", n, n - zero, zero
-  if (zero > 0) errors++
+  printf "cover points: %d, %d hit, %d never hit, %d of them known issues\n", n, n - zero, zero, listed
+  if (zero > listed) errors++
 
   exit errors > 0
 }

@@ -66,6 +66,7 @@ cov-report:
 	@verilator_coverage --annotate $(COV_DIR)/annotate --annotate-min 1 $(COV_DIR)/merged.dat \
 	  > $(COV_DIR)/log/annotate.log
 	@awk -v line_min=$(COV_LINE) -v branch_min=$(COV_BRANCH) -v missed_file=$(COV_DIR)/uncovered.txt \
+	  -v known_file=dv/tests/cases/known_issues.txt \
 	  -f dv/coverage.awk $(COV_DIR)/merged.dat | tee $(COV_DIR)/report.txt; exit $${PIPESTATUS[0]}
 
 cov-run-unit-%:
