@@ -908,6 +908,7 @@ module tb_dmc;
   `include "lx_tests_perf.svh"
   `include "lx_tests_dvfs.svh"
   `include "lx_tests_power.svh"
+  `include "lx_tests_standalone.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -957,6 +958,7 @@ module tb_dmc;
       "dvfs_peer":          test_dvfs_peer();
       "dvfs_park_abort":    test_dvfs_park_abort();
       "dvfs_reset_steps":   test_dvfs_reset_steps();
+      "dvfs_standalone_abort": test_dvfs_standalone_abort();
       default:              lx_error($sformatf("unknown test %s", test_name));
     endcase
     end_test();
