@@ -22,8 +22,13 @@ longint solo_clkc_cycles          [$];
 int     solo_srx_points           [$];
 int     solo_srx_clocks           [$];
 
+// The channel model takes the commands of a cycle at the same edge as this
+// monitor, so a PDE sampled at this edge may not show in its power state yet.
 function automatic void solo_check_parked(string what);
-  if (chan_power[SOLO] != PWR_SRPD)
+  bit pde_now = 1'b0;
+  for (int phase = 0; phase < NUM_PHASES; phase++)
+  if (phy_cmd[SOLO][phase] == CMD_PDE) pde_now = 1'b1;
+  if (chan_power[SOLO] != PWR_SRPD && !(chan_power[SOLO] == PWR_SR && pde_now))
     lx_error($sformatf("standalone %s with the channel in %s", what, chan_power[SOLO].name()));
 endfunction
 
