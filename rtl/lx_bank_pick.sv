@@ -290,6 +290,56 @@ module lx_bank_pick
   end
 
   // ---------------------------------------------------------------------------
+  // Pass turn
+  // ---------------------------------------------------------------------------
+  // A bank whose four-CK command lost the slot PASS_LIMIT times while ready is
+  // passed over. One passed-over bank at a time, round robin, holds the turn
+  // until its command wins or is withdrawn. Without the turn, a stream of
+  // column commands and the shared round-robin pointer can keep one bank's
+  // ACT losing for as long as the stream lasts.
+  //
+  // The holder beats every other bank. While it holds a column command, the
+  // other banks' column commands of the other direction are held back,
+  // because each of them would push its turnaround gap further out.
+  localparam int PASS_LIMIT = 4;
+  localparam int PASS_W = 3;
+
+  logic    [NUM_BANKS-1:0][PASS_W-1:0] pass_count;
+  logic    [NUM_BANKS-1:0]             passed_over;
+  logic                                turn_valid;
+  logic    [   BANK_W-1:0]             turn_bank;
+  logic    [   BANK_W-1:0]             turn_next;
+  logic    [NUM_BANKS-1:0]             turn_hot;
+  logic                                turn_found;
+  logic    [   BANK_W-1:0]             turn_pick;
+  logic                                turn_col;
+  lx_cmd_e                             turn_cmd;
+  logic    [NUM_BANKS-1:0]             turn_blocks;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      passed_over[b] = pass_count[b] == PASS_W'($unsigned(PASS_LIMIT));
+      turn_hot[b]    = turn_valid && (turn_bank == BANK_W'($unsigned(b)));
+    end
+
+    turn_found = 1'b0;
+    turn_pick  = '0;
+    for (int n = NUM_BANKS - 1; n >= 0; n--) begin
+      if (passed_over[BANK_W'($unsigned(n))+turn_next]) begin
+        turn_found = 1'b1;
+        turn_pick  = BANK_W'($unsigned(n)) + turn_next;
+      end
+    end
+
+    turn_cmd = long_cmd[turn_bank].cmd;
+    turn_col = turn_valid && want_long[turn_bank] && (turn_cmd != CMD_ACT);
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      turn_blocks[b] = turn_col && !turn_hot[b] && (long_cmd[b].cmd != CMD_ACT)
+                       && (long_cmd[b].cmd != turn_cmd);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Priority
   // ---------------------------------------------------------------------------
   logic [   BANK_W-1:0]                long_next_bank;
@@ -310,8 +360,9 @@ module lx_bank_pick
     end
   end
 
-  // Column commands before ACTs, then the candidate rank. Ties go to the bank
-  // nearest after the last winner.
+  // The bank holding the pass turn first, then column commands before ACTs,
+  // then the candidate rank. Ties go to the bank nearest after the last
+  // winner.
   always_comb begin
     for (int i = 0; i < NUM_BANKS; i++) begin
       for (int j = 0; j < NUM_BANKS; j++) begin
@@ -329,8 +380,8 @@ module lx_bank_pick
         short_turn = BANK_W'($unsigned(i)) - short_next_bank <
             BANK_W'($unsigned(j)) - short_next_bank;
 
-        long_beats[i][j] = (i_col && !j_col)
-                           || (i_col == j_col && (rank_gt || (rank_eq && long_turn)));
+        long_beats[i][j] = turn_hot[i] || (!turn_hot[j] && ((i_col && !j_col)
+                           || (i_col == j_col && (rank_gt || (rank_eq && long_turn)))));
 
         if (pre_level[i] != pre_level[j]) short_beats[i][j] = pre_level[i] < pre_level[j];
         else if (pre_level[i] == LVL_CAND) short_beats[i][j] = rank_gt || (rank_eq && short_turn);
@@ -347,14 +398,39 @@ module lx_bank_pick
     long_win[CHAN]  = long_ready[CHAN];
     short_win[CHAN] = short_ready[CHAN];
     for (int i = 0; i < NUM_BANKS; i++) begin
-      long_win[i]  = long_ready[i] && !long_ready[CHAN];
+      long_win[i]  = long_ready[i] && !long_ready[CHAN] && !turn_blocks[i];
       short_win[i] = short_ready[i] && !(short_ready[CHAN] && chan_beats[i]);
       if (short_ready[i] && !chan_beats[i]) short_win[CHAN] = 1'b0;
       for (int j = 0; j < NUM_BANKS; j++) begin
         if (j != i) begin
-          long_win[i]  = long_win[i] && (!long_ready[j] || long_beats[i][j]);
+          long_win[i]  = long_win[i] && (!long_ready[j] || turn_blocks[j] || long_beats[i][j]);
           short_win[i] = short_win[i] && (!short_ready[j] || short_beats[i][j]);
         end
+      end
+    end
+  end
+
+  // Pass counts and turn
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pass_count <= '0;
+      turn_valid <= 1'b0;
+      turn_bank  <= '0;
+      turn_next  <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (!want_long[b] || long_win[b]) pass_count[b] <= '0;
+        else if (long_ready[b] && !passed_over[b]) pass_count[b] <= pass_count[b] + PASS_W'(1'b1);
+      end
+
+      if (turn_valid) begin
+        if (!(|(turn_hot & want_long)) || |(turn_hot & long_win[NUM_BANKS-1:0])) begin
+          turn_valid <= 1'b0;
+          turn_next  <= turn_bank + BANK_W'(1'b1);
+        end
+      end else if (turn_found) begin
+        turn_valid <= 1'b1;
+        turn_bank  <= turn_pick;
       end
     end
   end

@@ -422,6 +422,34 @@ module lx_sched_chk
     end
   end
 
+  // Oldest ready read over the age cap beside a full write buffer. It counts
+  // the cycles it spends as the oldest ready entry over the cap while a write
+  // buffer is full and no queued entry is of an urgent port, and must issue
+  // within 2 x PROGRESS_SLACK of them, as the oldest entry of its bank does.
+  logic [  IDX_W-1:0] oldest_idx;
+  logic [  IDX_W-1:0] full_read_idx;
+  logic [STALL_W-1:0] full_read_count;
+
+  always_comb begin
+    oldest_idx = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (aged_ready[i] && (shadow_seq[i] == oldest_seq)) oldest_idx = i[IDX_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      full_read_count <= '0;
+      full_read_idx   <= '0;
+    end else if (!oldest_found || oldest_write || leaving[oldest_idx] ||
+                 (oldest_idx != full_read_idx)) begin
+      full_read_count <= '0;
+      full_read_idx   <= oldest_idx;
+    end else if (|wbuf_full && !urgent_queued && (full_read_count != '1)) begin
+      full_read_count <= full_read_count + STALL_W'(1'b1);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Chunk handshakes
   // ---------------------------------------------------------------------------
@@ -529,6 +557,9 @@ module lx_sched_chk
       assert property (@(posedge clk) disable iff (!rst_n) !cand_valid[b]);
     end
   end
+
+  a_aged_read_beside_full_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) full_read_count <= aged_bound);
 
   a_issue_presented :
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> presented);

@@ -19,6 +19,7 @@ module tb_sched;
   localparam int HOLD_MAX = 16;
   localparam int STALL_MAX = 4;
   localparam int SERVICE = 2 * ROW_CYCLES_MAX + DELAY_MAX + 6;
+  localparam int FULL_READ_SLACK = 4 * SERVICE;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -766,6 +767,40 @@ module tb_sched;
     gen_rows      = 4;
   endtask
 
+  // A read over the age cap beside a port whose write buffer stays full, with
+  // its writes streaming as row hits to another bank
+  task automatic full_buffer_read_case(int bank, int rows);
+    int     limit = int'(age_cap) + FULL_READ_SLACK;
+    int     lone;
+    longint full_cycles;
+    int     aged_r = 0;
+    int     aged_w = 0;
+    gen_bank_base = 1;
+    gen_banks     = 1;
+    gen_rows      = rows;
+    gen_rate      = '{0, 100, 0, 0, 0, 0};
+    clocks(300);
+    check(wbuf_full[0], "full buffer: write buffer of port 0 not full");
+    lone = add_chunk(2, bank, 5, 1, 1'b1, 1'b0, limit);
+    while (!recs[2][lone].presented) clocks(1);
+    full_cycles = 0;
+    while (recs[2][lone].live && (cycle - recs[2][lone].t_present <= 4 * limit)) begin
+      if (wbuf_full[0]) full_cycles++;
+      if (u_dut.aged_read) aged_r++;
+      if (u_dut.aged_write) aged_w++;
+      clocks(1);
+    end
+    check(!recs[2][lone].live, $sformatf("full buffer: read to bank %0d not issued", bank));
+    $display("full buffer read, bank %0d, %0d rows: waited %0d, buffer full for %0d, mode %0d",
+             bank, rows, cycle - recs[2][lone].t_present, full_cycles, u_dut.write_mode);
+    $display("aged read %0d aged write %0d", aged_r, aged_w);
+    stop_traffic();
+    gen_bank_base = 0;
+    gen_banks     = NUM_BANKS;
+    gen_rows      = 4;
+    drain($sformatf("read beside a full write buffer, bank %0d", bank), 4000);
+  endtask
+
   initial begin
     int               bound;
     int               lone;
@@ -825,6 +860,13 @@ module tb_sched;
     age_cap = 10'd64;
     turnaround_case(1'b1);
     turnaround_case(1'b0);
+
+    // Aged read beside a write buffer that stays full
+    age_cap = 10'd32;
+    full_buffer_read_case(0, 1);
+    full_buffer_read_case(1, 1);
+    full_buffer_read_case(0, 4);
+    age_cap = 10'd64;
 
     // R2, watermarks low and the age cap out of reach
     wm_high = 6'd2;
