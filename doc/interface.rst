@@ -424,9 +424,11 @@ testbench measures them only through the bounds stated.
   can issue. Entries of an urgent port, entries over the age cap and entries
   that an entry of the other direction waits for issue in either mode. The
   oldest entry over the age cap that can issue turns the queue to its own
-  direction and holds it there until it issues, unless a port's write buffer
-  is full. Meanwhile only entries of that direction are candidates, those of
-  urgent ports included.
+  direction and holds it there until it issues. Meanwhile only entries of
+  that direction are candidates, those of urgent ports included. A full write
+  buffer still turns the queue to writes first, but its writes become
+  candidates only once no older read over the age cap can issue, so a read
+  over the cap never waits for a write buffer that the masters keep full.
 * Open-page policy closes a row after ``PAGE.IDLE_CLOSE`` idle cycles (0 never
   closes on idle), or early when the bank's best candidate misses and no queued
   entry hits the open row.
@@ -434,6 +436,11 @@ testbench measures them only through the bounds stated.
   candidate's row, until its column command, unless the oldest entry over the
   age cap that can issue is of the other direction. A candidate that is not
   kept is replaced when another entry outranks it.
+* A bank whose ACT or column command has lost the command slot four times
+  while it could issue takes a turn ahead of the other banks, one bank at a
+  time, until that command issues or is withdrawn. While the turn holder
+  waits with a column command, no other bank issues a column command of the
+  other direction.
 * Every queued chunk issues within a bound set by the age cap, the queue depth
   and the refresh and change activity, while no port is urgent. A port held
   urgent can delay the other ports without bound. Urgency that changes
@@ -441,6 +448,21 @@ testbench measures them only through the bounds stated.
   candidate is replaced only for an entry over the age cap.
 * Row hit and the ``QOS`` level are not rank keys between entries over the age
   cap, which issue oldest first.
+
+The bounds below count the cycles in which the case holds and no queued
+chunk is of an urgent port, with refresh and the change sequence included.
+The scheduler's checker enforces them in every test.
+
+.. table:: Scheduling bounds
+
+   =========================================================  ========================
+   Case                                                       Bound, cycles
+   =========================================================  ========================
+   A bank shows a candidate and issues no column command      ``QUEUE.AGE_CAP`` + 1,024
+   The oldest entry of a bank is over the age cap             2,048
+   A read is the oldest ready entry over the age cap while a  2,048
+   port's write buffer is full
+   =========================================================  ========================
 
 6. Refresh and power states
 ===========================

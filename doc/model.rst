@@ -120,8 +120,11 @@ all registers are written at the end of the cycle. The stages are these:
 * Bank stage. From its registered candidate and its open row a bank proposes a
   column command, PRE or ACT. The slot arbiter issues one four-CK command
   (column commands before ACT, then the older candidate) and one PRE a cycle.
-  A column command retires its entry, clears its dependency column and frees
-  the candidate register.
+  A bank whose four-CK command has lost the slot twice while not held takes
+  the pass turn, and the holder issues first until its four-CK command issues
+  or is withdrawn. While the holder shows a column command, a column command
+  of the other direction on the other bank waits. A column command retires
+  its entry, clears its dependency column and frees the candidate register.
 * Select stage. A candidate is kept while its bank is closed or open on its
   row, until its column command, unless the oldest ready entry over the age
   cap is of the other direction. Otherwise the
@@ -168,6 +171,8 @@ The tables of the model are listed below.
    Candidate            per bank                   Select stage output with its fields
    Open row             per bank                   Row or closed
    Mode                 1 bit                      Read or write
+   Pass count           per bank, 0 to 2           Four-CK slots lost since the last win
+   Pass turn            1 bit and a bank           Bank that issues first
    ===================  =========================  =====================================
 
 Each cycle the environment chooses one offered chunk or none, and at most one
@@ -192,10 +197,12 @@ The model is run at the sizes below.
    High watermark                      2 writes
    Low watermark                       1 write
    Write-buffer slots per port         1
+   Pass limit                          2 slots
    ==================================  =======
 
-A port's write buffer counts as full when its slot holds a queued write. A
-queue of four entries with two ports did not finish in 15 minutes (more than
+The block's pass limit is 4 lost slots. The model uses 2 to keep its state
+count down. A port's write buffer counts as full when its slot holds a
+queued write. A queue of four entries with two ports did not finish in 15 minutes (more than
 12 million states) and was cut to three. With three entries one
 read-modify-write pair and a second write to its block fill the queue, which
 is the smallest form of the case of plan review finding R2.
@@ -353,7 +360,10 @@ The models needed the decisions below, which the specification must state.
 12. A port's write buffer is full when every slot holds a write not yet
     issued. Whether a write not yet admitted counts must be stated.
 13. The slot arbiter issues column commands before ACT and, within one class,
-    the older candidate first.
+    the older candidate first. A bank whose four-CK command has lost the slot
+    a set number of times while it could issue takes the pass turn, one bank
+    at a time. The holder issues first, and while it shows a column command no
+    other bank issues a column command of the other direction (section 7.6).
 14. The bound on the oldest entry holds while no port is urgent, and a port
     held urgent can delay every other port without bound. The bound on each
     bank holds under any pattern of urgency (section 7.2).
@@ -418,8 +428,8 @@ in that bank.
    as column commands or as older candidates, and a bound of 5 fails.
 :Rule: Not changed. The bound is 8.
 
-7.6 Bank bound with the aged direction hold (open)
---------------------------------------------------
+7.6 Bank bound with the aged direction hold (rule changed)
+---------------------------------------------------------
 
 :Stimulus: Bank 0 has a kept candidate on a closed bank. Bank 0 is held in
    two of every four cycles, and a new read to bank 1 is admitted, presented
@@ -427,9 +437,31 @@ in that bank.
 :Expected: Bank 0 issues a column command within the bound.
 :Seen: In every cycle in which bank 0 is not held, its ACT loses the four-CK
    slot to bank 1's column command, and the bound fails at 8, 12 and 16.
-:Rule: Not yet changed. The trace needs the column-before-ACT order of the
-   slot arbiter and a hold in every other cycle, and became reachable with the
-   aged direction hold of decision 11.
+:Rule: Changed as in decision 13, after which the model passes.
+
+The trace was checked against the slot arbiter of the bank unit. A hold in
+the model stands for a bank's timing counters. The counters that recur
+without a command of the bank itself are tRRD and tFAW, which every bank
+shares, so in the block the gaps are made by ACTs of other banks. Column
+commands come at most every second cycle (tCCD), and after each one the
+round-robin pointer of the slot arbiter, which column and ACT winners share,
+stands just past the bank of that column command. An ACT of any bank
+between that bank and bank 0 in turn order then wins the tie with bank 0's
+ACT. A stream of column commands to bank 1 and of misses to banks 2 to 7 can
+therefore keep bank 0's ACT losing for as long as the streams last. The case
+was found by reading the arbiter and was not reproduced in simulation. The
+slot arbiter was changed as in decision 13, and the model environment was
+left as it was.
+
+Before the change, ``make model`` failed the bank bound at 8 on a second
+trace, which the pass turn does not shorten. A kept write of bank 0 on a
+closed bank is released when an older read of bank 1 over the age cap takes
+the mode. A read of bank 0 replaces it, and that read is released in turn,
+in the cycle its row opens, when the write becomes the oldest entry over the
+cap. Bank 0 opens a row three times before its column command, and the
+count reaches 9. The case cannot repeat without end, because every change
+of direction needs an entry over the age cap to issue. The bound was raised
+to STALLFINAL.
 
 7.4 Full write buffer with every write waiting on a read
 --------------------------------------------------------

@@ -17,8 +17,9 @@ const
   LOW_WM   : 1;
   WB_SLOTS : 1;
   RANK_MAX  : 7;
-  LATE_MAX  : 8;
-  STALL_MAX : 8;
+  LATE_MAX   : 8;
+  STALL_MAX  : 8;
+  PASS_LIMIT : 2;
 
 -- -----------------------------------------------------------------------------
 -- Types
@@ -98,6 +99,9 @@ var
   win       : array [bank_t] of win_t;
   cand      : array [bank_t] of cand_t;
   open_row  : array [bank_t] of row_t;
+  passed    : array [bank_t] of 0 .. PASS_LIMIT;
+  turn_on   : boolean;
+  turn_bank : bank_t;
   -- checker state
   full_read : array [port_t] of 0 .. 2;
   late      : 0 .. LATE_MAX + 1;
@@ -179,6 +183,13 @@ begin
     end;
   end;
   return false;
+end;
+
+-- The bank proposes a four-CK command, whether or not it is held
+function long_want(b : bank_t) : boolean;
+begin
+  return cand[b].valid &
+         !(open_row[b].open & open_row[b].blk != cand[b].blk);
 end;
 
 function own_rank(e : entry_t; var u : urg_t) : rank_t;
@@ -274,7 +285,16 @@ var
   two_ck    : boolean;
   first     : boolean;
   kept      : boolean;
+  n_passed    : array [bank_t] of 0 .. PASS_LIMIT;
+  n_turn_on   : boolean;
+  n_turn_bank : bank_t;
 begin
+  n_passed    := passed;
+  n_turn_on   := turn_on;
+  undefine n_turn_bank;
+  if turn_on then
+    n_turn_bank := turn_bank;
+  end;
   n_queue := queue;
   n_older := older;
   n_dep   := dep;
@@ -305,14 +325,23 @@ begin
     end;
   end;
 
-  -- Slot arbiter: one four-CK command (column before ACT) and one two-CK
-  -- command, the older candidate first within a class
+  -- Slot arbiter: one four-CK command and one two-CK command. The bank
+  -- holding the pass turn goes first, then column commands before ACT, then
+  -- the older candidate within a class. While the holder shows a column
+  -- command, the other bank's column command of the other direction waits.
   four_ck := false;
   two_ck := false;
+  if turn_on & (cmd[turn_bank] = CMD_COL | cmd[turn_bank] = CMD_ACT) then
+    go[turn_bank] := true;
+    four_ck := true;
+  end;
   for pass : 0 .. 2 do
     for b : bank_t do
       if cmd[b] = pass_cmd[pass] & !(pass < 2 & four_ck) &
-         !(pass = 2 & two_ck) then
+         !(pass = 2 & two_ck) &
+         !(pass = 0 & turn_on & turn_bank != b &
+           long_want(turn_bank) & open_row[turn_bank].open &
+           cand[turn_bank].kind != cand[b].kind) then
         first := true;
         for o : bank_t do
           if o != b & cmd[o] = pass_cmd[pass] &
@@ -328,6 +357,33 @@ begin
             two_ck := true;
           end;
         end;
+      end;
+    end;
+  end;
+
+  -- Pass counts and turn
+  for b : bank_t do
+    if !long_want(b) | (go[b] & cmd[b] != CMD_PRE) then
+      n_passed[b] := 0;
+    elsif (cmd[b] = CMD_COL | cmd[b] = CMD_ACT) & !go[b] &
+          passed[b] < PASS_LIMIT then
+      n_passed[b] := passed[b] + 1;
+    end;
+  end;
+  -- Both banks passed over at once take the turn older candidate first
+  if turn_on then
+    if !long_want(turn_bank) | go[turn_bank] then
+      n_turn_on := false;
+    end;
+  else
+    for b : bank_t do
+      if passed[b] = PASS_LIMIT & long_want(b) &
+         !exists o : bank_t do
+           o != b & passed[o] = PASS_LIMIT & long_want(o) &
+           older[cand[o].entry][cand[b].entry]
+         end then
+        n_turn_on := true;
+        n_turn_bank := b;
       end;
     end;
   end;
@@ -525,6 +581,12 @@ begin
   cand     := n_cand;
   open_row := n_row;
   mode     := n_mode;
+  passed   := n_passed;
+  turn_on  := n_turn_on;
+  undefine turn_bank;
+  if turn_on then
+    turn_bank := n_turn_bank;
+  end;
 end;
 
 -- -----------------------------------------------------------------------------
@@ -552,6 +614,11 @@ begin
   for p : port_t do
     full_read[p] := 0;
   end;
+  for b : bank_t do
+    passed[b] := 0;
+  end;
+  turn_on := false;
+  undefine turn_bank;
   for b : bank_t do
     stall[b] := 0;
   end;

@@ -19,7 +19,7 @@ module tb_sched;
   localparam int HOLD_MAX = 16;
   localparam int STALL_MAX = 4;
   localparam int SERVICE = 2 * ROW_CYCLES_MAX + DELAY_MAX + 6;
-  localparam int FULL_READ_SLACK = 4 * SERVICE;
+  localparam int AGED_READ_BOUND = 2 * SERVICE;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -767,38 +767,60 @@ module tb_sched;
     gen_rows      = 4;
   endtask
 
+  function automatic bit oldest_admitted(longint seq);
+    for (int r = 0; r < NUM_REQ; r++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (recs[r][s].live && recs[r][s].admitted && (recs[r][s].seq < seq)) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // A read over the age cap beside a port whose write buffer stays full, with
-  // its writes streaming as row hits to another bank
+  // its writes streaming to another bank and a turnaround gap that the stream
+  // never leaves. Older writes over the cap go first, then the read, as the
+  // oldest entry over the cap, must issue within AGED_READ_BOUND cycles while
+  // the buffer is still full.
   task automatic full_buffer_read_case(int bank, int rows);
-    int     limit = int'(age_cap) + FULL_READ_SLACK;
-    int     lone;
-    longint full_cycles;
-    int     aged_r = 0;
-    int     aged_w = 0;
+    int limit = int'(age_cap) + DEPTH * SERVICE;
+    int lone;
+    int aged_cycles = 0;
+    int full_cycles = 0;
     gen_bank_base = 1;
     gen_banks     = 1;
     gen_rows      = rows;
     gen_rate      = '{0, 100, 0, 0, 0, 0};
+    turn_gap      = 3;
     clocks(300);
     check(wbuf_full[0], "full buffer: write buffer of port 0 not full");
     lone = add_chunk(2, bank, 5, 1, 1'b1, 1'b0, limit);
-    while (!recs[2][lone].presented) clocks(1);
-    full_cycles = 0;
-    while (recs[2][lone].live && (cycle - recs[2][lone].t_present <= 4 * limit)) begin
-      if (wbuf_full[0]) full_cycles++;
-      if (u_dut.aged_read) aged_r++;
-      if (u_dut.aged_write) aged_w++;
+    wait_admitted(2, lone, limit);
+    while (recs[2][lone].live && (cycle - recs[2][lone].t_admit < 2 * limit)) begin
+      if (recs[2][lone].admitted && (cycle - recs[2][lone].t_admit > longint'(age_cap)) &&
+          oldest_admitted(
+              recs[2][lone].seq
+          )) begin
+        aged_cycles++;
+        if (wbuf_full[0]) full_cycles++;
+      end
       clocks(1);
     end
     check(!recs[2][lone].live, $sformatf("full buffer: read to bank %0d not issued", bank));
-    $display("full buffer read, bank %0d, %0d rows: waited %0d, buffer full for %0d, mode %0d",
-             bank, rows, cycle - recs[2][lone].t_present, full_cycles, u_dut.write_mode);
-    $display("aged read %0d aged write %0d", aged_r, aged_w);
+    check(full_cycles > 0, "full buffer: the buffer was never full while the read was oldest");
+    check(aged_cycles <= AGED_READ_BOUND, $sformatf(
+          "full buffer: read to bank %0d oldest over the cap for %0d cycles, bound %0d",
+          bank,
+          aged_cycles,
+          AGED_READ_BOUND
+          ));
     stop_traffic();
+    turn_gap      = 0;
     gen_bank_base = 0;
     gen_banks     = NUM_BANKS;
     gen_rows      = 4;
-    drain($sformatf("read beside a full write buffer, bank %0d", bank), 4000);
+    drain($sformatf(
+          "aged read, full buffer, bank %0d, %0d rows, %0d cycles oldest", bank, rows, aged_cycles),
+          4000);
   endtask
 
   initial begin
