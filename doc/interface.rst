@@ -438,9 +438,7 @@ testbench measures them only through the bounds stated.
   kept is replaced when another entry outranks it.
 * A bank whose ACT or column command has lost the command slot four times
   while it could issue takes a turn ahead of the other banks, one bank at a
-  time, until that command issues or is withdrawn. While the turn holder
-  waits with a column command, no other bank issues a column command of the
-  other direction.
+  time, until that command issues or is withdrawn.
 * Every queued chunk issues within a bound set by the age cap, the queue depth
   and the refresh and change activity, while no port is urgent. A port held
   urgent can delay the other ports without bound. Urgency that changes

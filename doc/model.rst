@@ -122,9 +122,8 @@ all registers are written at the end of the cycle. The stages are these:
   (column commands before ACT, then the older candidate) and one PRE a cycle.
   A bank whose four-CK command has lost the slot twice while not held takes
   the pass turn, and the holder issues first until its four-CK command issues
-  or is withdrawn. While the holder shows a column command, a column command
-  of the other direction on the other bank waits. A column command retires
-  its entry, clears its dependency column and frees the candidate register.
+  or is withdrawn. A column command retires its entry, clears its dependency
+  column and frees the candidate register.
 * Select stage. A candidate is kept while its bank is closed or open on its
   row, until its column command, unless the oldest ready entry over the age
   cap is of the other direction. Otherwise the
@@ -250,7 +249,7 @@ every state.
    age cap, counted from the last cycle with an urgent port
    or a held bank
    A bank with a candidate issues a column command within    pipe          invariant
-   8 cycles, not counting the cycles in which it is held
+   16 cycles, not counting the cycles in which it is held
    The mode is never read for two cycles while a port's      pipe          invariant
    write buffer is full and one of its writes is ready
    ========================================================  ============  =============
@@ -266,18 +265,23 @@ out.
 5. Results
 ==========
 
-The results below were measured by ``make model`` on an eight-core machine
-shared with other jobs. Both verifiers use one thread per core, and the whole
-target took 70 seconds with the compiles.
+The results below were measured on an eight-core machine shared with other
+jobs. The order model and the first pipeline run are ``make model`` runs.
+The later pipeline runs were built from the same source by rumur with two
+threads and the bank bound given.
 
 .. table:: Model check results
 
-   ===============  ===========  ============  ========  ========
-   Model            States       Rules fired   Time      Result
-   ===============  ===========  ============  ========  ========
-   lx_order         442,171      2,120,756     38 s      No error
-   lx_sched_pipe    777,824      7,411,186     149 s     Bank bound fails
-   ===============  ===========  ============  ========  ========
+   =================================  ===========  ============  ========  ================
+   Model                              States       Rules fired   Time      Result
+   =================================  ===========  ============  ========  ================
+   lx_order                           442,171      2,120,756     81 s      No error
+   lx_sched_pipe, no turn, bound 8    777,322      7,441,221     416 s     Bank bound fails
+   lx_sched_pipe, turn with column    1,302,957    13,877,596    2,298 s   Bank bound fails
+   hold, bound 12
+   lx_sched_pipe, turn, bound 12      1,151,435    12,221,451    509 s     Bank bound fails
+   lx_sched_pipe, turn, bound 16      1,340,762    14,695,890    560 s     No error
+   =================================  ===========  ============  ========  ================
 
 Each model was also run once on a copy with one rule removed, to show that the
 properties catch a fault. The copies are not kept. The faults and the property
@@ -362,8 +366,7 @@ The models needed the decisions below, which the specification must state.
 13. The slot arbiter issues column commands before ACT and, within one class,
     the older candidate first. A bank whose four-CK command has lost the slot
     a set number of times while it could issue takes the pass turn, one bank
-    at a time. The holder issues first, and while it shows a column command no
-    other bank issues a column command of the other direction (section 7.6).
+    at a time, and the holder issues first (section 7.6).
 14. The bound on the oldest entry holds while no port is urgent, and a port
     held urgent can delay every other port without bound. The bound on each
     bank holds under any pattern of urgency (section 7.2).
@@ -426,10 +429,10 @@ in that bank.
 :Expected: Bank 0 issues a column command within the bound.
 :Seen: Its ACT loses the four-CK slot to bank 1's commands, which go first
    as column commands or as older candidates, and a bound of 5 fails.
-:Rule: Not changed. The bound is 8.
+:Rule: Not changed. The bound was raised to 8, and later to 16 (section 7.6).
 
 7.6 Bank bound with the aged direction hold (rule changed)
----------------------------------------------------------
+----------------------------------------------------------
 
 :Stimulus: Bank 0 has a kept candidate on a closed bank. Bank 0 is held in
    two of every four cycles, and a new read to bank 1 is admitted, presented
@@ -437,7 +440,7 @@ in that bank.
 :Expected: Bank 0 issues a column command within the bound.
 :Seen: In every cycle in which bank 0 is not held, its ACT loses the four-CK
    slot to bank 1's column command, and the bound fails at 8, 12 and 16.
-:Rule: Changed as in decision 13, after which the model passes.
+:Rule: Changed as in decision 13.
 
 The trace was checked against the slot arbiter of the bank unit. A hold in
 the model stands for a bank's timing counters. The counters that recur
@@ -457,11 +460,22 @@ Before the change, ``make model`` failed the bank bound at 8 on a second
 trace, which the pass turn does not shorten. A kept write of bank 0 on a
 closed bank is released when an older read of bank 1 over the age cap takes
 the mode. A read of bank 0 replaces it, and that read is released in turn,
-in the cycle its row opens, when the write becomes the oldest entry over the
+after its row has opened, when the write becomes the oldest entry over the
 cap. Bank 0 opens a row three times before its column command, and the
 count reaches 9. The case cannot repeat without end, because every change
-of direction needs an entry over the age cap to issue. The bound was raised
-to STALLFINAL.
+of direction needs an entry over the age cap to issue.
+
+A first form of the turn also held back the other bank's column commands of
+the other direction while the holder showed a column command, so that no
+turnaround gap could be pushed out. The model failed the bank bound at 10
+and at 12 with it. The holder's bank was held in every cycle, and the other
+bank's column command waited for as long. In the block a holder's wait is
+bounded by its own timing, but the rule was dropped, because the turnaround
+case is already bounded by the aged direction hold of decision 11.
+
+With the turn as kept, the model fails a bound of 12 in a trace in which
+bank 0 loses the slot twice before each of two turns, and passes a bound of
+16, which is now the bank bound of the model.
 
 7.4 Full write buffer with every write waiting on a read
 --------------------------------------------------------

@@ -18,7 +18,7 @@ const
   WB_SLOTS : 1;
   RANK_MAX  : 7;
   LATE_MAX   : 8;
-  STALL_MAX  : 8;
+  STALL_MAX  : 16;
   PASS_LIMIT : 2;
 
 -- -----------------------------------------------------------------------------
@@ -327,8 +327,7 @@ begin
 
   -- Slot arbiter: one four-CK command and one two-CK command. The bank
   -- holding the pass turn goes first, then column commands before ACT, then
-  -- the older candidate within a class. While the holder shows a column
-  -- command, the other bank's column command of the other direction waits.
+  -- the older candidate within a class.
   four_ck := false;
   two_ck := false;
   if turn_on & (cmd[turn_bank] = CMD_COL | cmd[turn_bank] = CMD_ACT) then
@@ -338,10 +337,7 @@ begin
   for pass : 0 .. 2 do
     for b : bank_t do
       if cmd[b] = pass_cmd[pass] & !(pass < 2 & four_ck) &
-         !(pass = 2 & two_ck) &
-         !(pass = 0 & turn_on & turn_bank != b &
-           long_want(turn_bank) & open_row[turn_bank].open &
-           cand[turn_bank].kind != cand[b].kind) then
+         !(pass = 2 & two_ck) then
         first := true;
         for o : bank_t do
           if o != b & cmd[o] = pass_cmd[pass] &

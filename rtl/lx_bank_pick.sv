@@ -297,24 +297,17 @@ module lx_bank_pick
   // until its command wins or is withdrawn. Without the turn, a stream of
   // column commands and the shared round-robin pointer can keep one bank's
   // ACT losing for as long as the stream lasts.
-  //
-  // The holder beats every other bank. While it holds a column command, the
-  // other banks' column commands of the other direction are held back,
-  // because each of them would push its turnaround gap further out.
   localparam int PASS_LIMIT = 4;
   localparam int PASS_W = 3;
 
-  logic    [NUM_BANKS-1:0][PASS_W-1:0] pass_count;
-  logic    [NUM_BANKS-1:0]             passed_over;
-  logic                                turn_valid;
-  logic    [   BANK_W-1:0]             turn_bank;
-  logic    [   BANK_W-1:0]             turn_next;
-  logic    [NUM_BANKS-1:0]             turn_hot;
-  logic                                turn_found;
-  logic    [   BANK_W-1:0]             turn_pick;
-  logic                                turn_col;
-  lx_cmd_e                             turn_cmd;
-  logic    [NUM_BANKS-1:0]             turn_blocks;
+  logic [NUM_BANKS-1:0][PASS_W-1:0] pass_count;
+  logic [NUM_BANKS-1:0]             passed_over;
+  logic                             turn_valid;
+  logic [   BANK_W-1:0]             turn_bank;
+  logic [   BANK_W-1:0]             turn_next;
+  logic [NUM_BANKS-1:0]             turn_hot;
+  logic                             turn_found;
+  logic [   BANK_W-1:0]             turn_pick;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -329,13 +322,6 @@ module lx_bank_pick
         turn_found = 1'b1;
         turn_pick  = BANK_W'($unsigned(n)) + turn_next;
       end
-    end
-
-    turn_cmd = long_cmd[turn_bank].cmd;
-    turn_col = turn_valid && want_long[turn_bank] && (turn_cmd != CMD_ACT);
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      turn_blocks[b] = turn_col && !turn_hot[b] && (long_cmd[b].cmd != CMD_ACT)
-                       && (long_cmd[b].cmd != turn_cmd);
     end
   end
 
@@ -398,12 +384,12 @@ module lx_bank_pick
     long_win[CHAN]  = long_ready[CHAN];
     short_win[CHAN] = short_ready[CHAN];
     for (int i = 0; i < NUM_BANKS; i++) begin
-      long_win[i]  = long_ready[i] && !long_ready[CHAN] && !turn_blocks[i];
+      long_win[i]  = long_ready[i] && !long_ready[CHAN];
       short_win[i] = short_ready[i] && !(short_ready[CHAN] && chan_beats[i]);
       if (short_ready[i] && !chan_beats[i]) short_win[CHAN] = 1'b0;
       for (int j = 0; j < NUM_BANKS; j++) begin
         if (j != i) begin
-          long_win[i]  = long_win[i] && (!long_ready[j] || turn_blocks[j] || long_beats[i][j]);
+          long_win[i]  = long_win[i] && (!long_ready[j] || long_beats[i][j]);
           short_win[i] = short_win[i] && (!short_ready[j] || short_beats[i][j]);
         end
       end

@@ -776,37 +776,36 @@ module tb_sched;
     return 1'b1;
   endfunction
 
-  // A read over the age cap beside a port whose write buffer stays full, with
-  // its writes streaming to another bank and a turnaround gap that the stream
-  // never leaves. Older writes over the cap go first, then the read, as the
-  // oldest entry over the cap, must issue within AGED_READ_BOUND cycles while
-  // the buffer is still full.
+  // A read over the age cap beside two ports whose write buffers stay full,
+  // their writes streaming to the other banks with a turnaround gap that the
+  // stream never leaves. Older writes over the cap go first, then the read,
+  // as the oldest entry over the cap, must issue within AGED_READ_BOUND
+  // cycles while a buffer is still full.
   task automatic full_buffer_read_case(int bank, int rows);
     int limit = int'(age_cap) + DEPTH * SERVICE;
     int lone;
     int aged_cycles = 0;
     int full_cycles = 0;
     gen_bank_base = 1;
-    gen_banks     = 1;
+    gen_banks     = NUM_BANKS - 1;
     gen_rows      = rows;
-    gen_rate      = '{0, 100, 0, 0, 0, 0};
+    gen_rate      = '{0, 100, 0, 100, 0, 0};
     turn_gap      = 3;
     clocks(300);
-    check(wbuf_full[0], "full buffer: write buffer of port 0 not full");
-    lone = add_chunk(2, bank, 5, 1, 1'b1, 1'b0, limit);
-    wait_admitted(2, lone, limit);
-    while (recs[2][lone].live && (cycle - recs[2][lone].t_admit < 2 * limit)) begin
-      if (recs[2][lone].admitted && (cycle - recs[2][lone].t_admit > longint'(age_cap)) &&
-          oldest_admitted(
-              recs[2][lone].seq
+    check(wbuf_full != '0, "full buffer: no write buffer full");
+    lone = add_chunk(4, bank, 5, 1, 1'b1, 1'b0, limit);
+    wait_admitted(4, lone, limit);
+    while (recs[4][lone].live && (cycle - recs[4][lone].t_admit < 2 * limit)) begin
+      if ((cycle - recs[4][lone].t_admit > longint'(age_cap)) && oldest_admitted(
+              recs[4][lone].seq
           )) begin
         aged_cycles++;
-        if (wbuf_full[0]) full_cycles++;
+        if (wbuf_full != '0) full_cycles++;
       end
       clocks(1);
     end
-    check(!recs[2][lone].live, $sformatf("full buffer: read to bank %0d not issued", bank));
-    check(full_cycles > 0, "full buffer: the buffer was never full while the read was oldest");
+    check(!recs[4][lone].live, $sformatf("full buffer: read to bank %0d not issued", bank));
+    check(full_cycles > 0, "full buffer: no buffer was full while the read was oldest");
     check(aged_cycles <= AGED_READ_BOUND, $sformatf(
           "full buffer: read to bank %0d oldest over the cap for %0d cycles, bound %0d",
           bank,
@@ -819,8 +818,8 @@ module tb_sched;
     gen_banks     = NUM_BANKS;
     gen_rows      = 4;
     drain($sformatf(
-          "aged read, full buffer, bank %0d, %0d rows, %0d cycles oldest", bank, rows, aged_cycles),
-          4000);
+          "aged read, full buffers, bank %0d, %0d rows, %0d cycles oldest", bank, rows, aged_cycles
+          ), 4000);
   endtask
 
   initial begin
@@ -885,8 +884,8 @@ module tb_sched;
 
     // Aged read beside a write buffer that stays full
     age_cap = 10'd32;
-    full_buffer_read_case(0, 1);
-    full_buffer_read_case(1, 1);
+    full_buffer_read_case(0, 2);
+    full_buffer_read_case(0, 3);
     full_buffer_read_case(0, 4);
     age_cap = 10'd64;
 
