@@ -266,21 +266,21 @@ out.
 ==========
 
 The results below were measured on an eight-core machine shared with other
-jobs. The order model and the first pipeline run are ``make model`` runs.
-The later pipeline runs were built from the same source by rumur with two
-threads and the bank bound given.
+jobs. The order model and the first and last pipeline runs are
+``make model`` runs. The others were built from the same source by rumur
+with two threads and the bank bound given.
 
 .. table:: Model check results
 
    =================================  ===========  ============  ========  ================
    Model                              States       Rules fired   Time      Result
    =================================  ===========  ============  ========  ================
-   lx_order                           442,171      2,120,756     81 s      No error
+   lx_order                           442,171      2,120,756     57 s      No error
    lx_sched_pipe, no turn, bound 8    777,322      7,441,221     416 s     Bank bound fails
    lx_sched_pipe, turn with column    1,302,957    13,877,596    2,298 s   Bank bound fails
    hold, bound 12
    lx_sched_pipe, turn, bound 12      1,151,435    12,221,451    509 s     Bank bound fails
-   lx_sched_pipe, turn, bound 16      1,340,762    14,695,890    560 s     No error
+   lx_sched_pipe, turn, bound 16      1,340,762    14,695,890    233 s     No error
    =================================  ===========  ============  ========  ================
 
 Each model was also run once on a copy with one rule removed, to show that the
