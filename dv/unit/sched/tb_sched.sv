@@ -19,6 +19,7 @@ module tb_sched;
   localparam int HOLD_MAX = 16;
   localparam int STALL_MAX = 4;
   localparam int SERVICE = 2 * ROW_CYCLES_MAX + DELAY_MAX + 6;
+  localparam int AGED_READ_BOUND = 2 * SERVICE;
 
   // ---------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -766,6 +767,61 @@ module tb_sched;
     gen_rows      = 4;
   endtask
 
+  function automatic bit oldest_admitted(longint seq);
+    for (int r = 0; r < NUM_REQ; r++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (recs[r][s].live && recs[r][s].admitted && (recs[r][s].seq < seq)) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // A read over the age cap beside two ports whose write buffers stay full,
+  // their writes streaming to the other banks with a turnaround gap that the
+  // stream never leaves. Older writes over the cap go first, then the read,
+  // as the oldest entry over the cap, must issue within AGED_READ_BOUND
+  // cycles while a buffer is still full.
+  task automatic full_buffer_read_case(int bank, int rows);
+    int limit = int'(age_cap) + DEPTH * SERVICE;
+    int lone;
+    int aged_cycles = 0;
+    int full_cycles = 0;
+    gen_bank_base = 1;
+    gen_banks     = NUM_BANKS - 1;
+    gen_rows      = rows;
+    gen_rate      = '{0, 100, 0, 100, 0, 0};
+    turn_gap      = 3;
+    clocks(300);
+    check(wbuf_full != '0, "full buffer: no write buffer full");
+    lone = add_chunk(4, bank, 5, 1, 1'b1, 1'b0, limit);
+    wait_admitted(4, lone, limit);
+    while (recs[4][lone].live && (cycle - recs[4][lone].t_admit < 2 * limit)) begin
+      if ((cycle - recs[4][lone].t_admit > longint'(age_cap)) && oldest_admitted(
+              recs[4][lone].seq
+          )) begin
+        aged_cycles++;
+        if (wbuf_full != '0) full_cycles++;
+      end
+      clocks(1);
+    end
+    check(!recs[4][lone].live, $sformatf("full buffer: read to bank %0d not issued", bank));
+    check(full_cycles > 0, "full buffer: no buffer was full while the read was oldest");
+    check(aged_cycles <= AGED_READ_BOUND, $sformatf(
+          "full buffer: read to bank %0d oldest over the cap for %0d cycles, bound %0d",
+          bank,
+          aged_cycles,
+          AGED_READ_BOUND
+          ));
+    stop_traffic();
+    turn_gap      = 0;
+    gen_bank_base = 0;
+    gen_banks     = NUM_BANKS;
+    gen_rows      = 4;
+    drain($sformatf(
+          "aged read, full buffers, bank %0d, %0d rows, %0d cycles oldest", bank, rows, aged_cycles
+          ), 4000);
+  endtask
+
   initial begin
     int               bound;
     int               lone;
@@ -825,6 +881,13 @@ module tb_sched;
     age_cap = 10'd64;
     turnaround_case(1'b1);
     turnaround_case(1'b0);
+
+    // Aged read beside a write buffer that stays full
+    age_cap = 10'd32;
+    full_buffer_read_case(0, 2);
+    full_buffer_read_case(0, 3);
+    full_buffer_read_case(0, 4);
+    age_cap = 10'd64;
 
     // R2, watermarks low and the age cap out of reach
     wm_high = 6'd2;
