@@ -17,6 +17,7 @@ TOP_CASES    := random:11 same_address:12 id_order:13 rmw_one_bank:14 starve:15 
                 dvfs_peer:41 dvfs_park_abort:42 dvfs_reset_steps:43
 TOP_CASES    += urgency_toggle:44 power_bursty:45 power_wake:46 power_mr:47 power_change:48 \
                 power_refresh_limits:49
+TOP_CASES    += fw_mr_x4:50 power_reset:51
 
 top_seed      = $(patsubst $(1):%,%,$(filter $(1):%,$(TOP_CASES)))
 top_plusargs  = $(if $(filter dvfs_stress,$(1)),+SWITCHES=$(TOP_SWITCHES))

@@ -908,6 +908,7 @@ module tb_dmc;
   `include "lx_tests_perf.svh"
   `include "lx_tests_dvfs.svh"
   `include "lx_tests_power.svh"
+  `include "lx_tests_corners.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -957,6 +958,8 @@ module tb_dmc;
       "dvfs_peer":          test_dvfs_peer();
       "dvfs_park_abort":    test_dvfs_park_abort();
       "dvfs_reset_steps":   test_dvfs_reset_steps();
+      "fw_mr_x4":           test_fw_mr_x4();
+      "power_reset":        test_power_reset();
       default:              lx_error($sformatf("unknown test %s", test_name));
     endcase
     end_test();
