@@ -240,11 +240,23 @@ task automatic bursty_instance(int inst, lx_traffic gen, int count, output longi
   idle_from = cycle;
 endtask
 
+// Posted writes still drain to the pins after their B, and read data leaves
+// the pins before its R beats, so the gap runs from the later of the last AXI
+// response and the last data phase at the pins. The end moves with every data
+// phase seen during the gap.
+function automatic longint gap_end(longint idle_from[NUM_INST], int gap);
+  longint latest = 0;
+  for (int inst = 0; inst < NUM_INST; inst++) begin
+    if (idle_from[inst] > latest) latest = idle_from[inst];
+    if (data_cycle[inst] > latest) latest = data_cycle[inst];
+  end
+  return latest + gap;
+endfunction
+
 task automatic test_power_bursty();
   lx_traffic gen = new();
   gap_e      kind;
   longint    idle_from[NUM_INST];
-  longint    gap_start;
   longint    push_cycle;
   longint    woke;
   bit        slept      [NUM_INST];
@@ -291,8 +303,7 @@ task automatic test_power_bursty();
       default: gap = $urandom_range(PWR_SR_IDLE + PWR_SR_SLACK + 100, PWR_SR_IDLE + 3000);
     endcase
     gaps[kind]++;
-    gap_start = (idle_from[LEADER] > idle_from[FOLLOWER]) ? idle_from[LEADER] : idle_from[FOLLOWER];
-    while (cycle < gap_start + gap) @(posedge clk);
+    while (cycle < gap_end(idle_from, gap)) @(posedge clk);
     for (int inst = 0; inst < NUM_INST; inst++) begin
       check_gap(inst, kind, idle_from[inst], round);
       check_state_power(inst, $sformatf("gap %0d", round));
