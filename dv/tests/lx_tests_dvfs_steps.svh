@@ -597,13 +597,6 @@ function automatic fstate_e follower_state(longint start_ps, longint abort_ps, l
       default:   ;
     endcase
   end
-
-  // A pending SRE is withdrawn on an abort, so an SRE that shows only after
-  // the abort was already in progress, and the abort came in the parking step.
-  if (state != FSTATE_PARKING)
-    foreach (trace[FOLLOWER][i])
-    if (trace[FOLLOWER][i].time_ps >= abort_ps && trace[FOLLOWER][i].cmd == CMD_SRE)
-      return FSTATE_PARKING;
   return state;
 endfunction
 
@@ -623,6 +616,66 @@ endfunction
 function automatic string cycles_after(longint time_ps, longint start_ps);
   if (time_ps < 0) return "none";
   return $sformatf("%0.2f", real'(time_ps - start_ps) / real'(CLK_PERIOD_PS[0]));
+endfunction
+
+// ---------------------------------------------------------------------------
+// SRE after the abort
+// ---------------------------------------------------------------------------
+// An abort is taken once the sequence command in progress has been issued,
+// and a pending SRE is withdrawn. An SRE issued before the abort reached the
+// follower leaves the pins no later than the follower's shortest reaction
+// from a peer input to a command, which is measured as the time from peer_req
+// to its PREA in completed changes with the follower idle. One cycle more is
+// allowed for the slot phase. A later SRE was still pending at the abort.
+// The test cannot tell an SRE taken in the cycles in which the abort crosses
+// the follower's input stage.
+longint follower_reaction_ps = -1;
+int     late_sre_count = 0;
+
+task automatic measure_follower_reaction(int target);
+  longint start_ps = -1;
+  longint prea_ps;
+  trace[FOLLOWER].delete();
+  trace_on[FOLLOWER] = 1'b1;
+  fork
+    expect_change(LEADER, target, DVFS_DONE, CAUSE_NONE);
+    while (start_ps < 0) begin
+      @(posedge clk);
+      if (peer_req[LEADER] === 1'b1) start_ps = lx_now();
+    end
+  join
+  trace_on[FOLLOWER] = 1'b0;
+  prea_ps = follower_command_ps(CMD_PREA, start_ps);
+  if (prea_ps < 0) begin
+    lx_error($sformatf("no follower PREA in a completed change to point %0d", target));
+    return;
+  end
+  $display("dvfs_park_abort: follower PREA %s cycles after peer_req", cycles_after(prea_ps, start_ps
+           ));
+  if (follower_reaction_ps < 0 || prea_ps - start_ps < follower_reaction_ps)
+    follower_reaction_ps = prea_ps - start_ps;
+endtask
+
+// Classifies an SRE that follows the abort, and fails one that was pending
+function automatic fstate_e judge_late_sre(fstate_e state, longint abort_ps, string what);
+  longint sre_ps;
+  longint bound_ps;
+  if (state == FSTATE_PARKING || state == FSTATE_PARKED) return state;
+  sre_ps = follower_command_ps(CMD_SRE, abort_ps);
+  if (sre_ps < 0) return state;
+  bound_ps = follower_reaction_ps + CLK_PERIOD_PS[0];
+  if (follower_reaction_ps >= 0 && sre_ps - abort_ps <= bound_ps) begin
+    lx_cover("follower_sre_issued_at_abort");
+    return FSTATE_PARKING;
+  end
+  late_sre_count++;
+  lx_error($sformatf(
+           "%s: follower SRE %s cycles after the abort, later than an SRE issued before it (%s cycles), so a pending SRE was not withdrawn",
+           what,
+           cycles_after(sre_ps, abort_ps),
+           cycles_after(bound_ps, 0)
+           ));
+  return state;
 endfunction
 
 // With follower_hold at zero or more, the follower holds the write data of one
@@ -679,7 +732,12 @@ task automatic follower_abort_case(int to_drain, bit loaded, output fstate_e sta
     return;
   end
   state = follower_state(start_ps, abort_ps, park_ps);
-  what  = $sformatf("leader abort at drain timeout %0d, follower %s", to_drain, state.name());
+  state = judge_late_sre(state, abort_ps, $sformatf(
+                         "leader abort at drain timeout %0d, follower hold %0d",
+                         to_drain,
+                         follower_hold
+                         ));
+  what = $sformatf("leader abort at drain timeout %0d, follower %s", to_drain, state.name());
   fstate_seen[state]++;
   suffix = "";
   if (loaded) suffix = "_loaded";
@@ -748,6 +806,11 @@ task automatic test_dvfs_park_abort();
   start_pair(4000, 20000, 20000);
   error_limit = 400;
 
+  // Follower reaction time
+  for (int change = 0; change < 6; change++) measure_follower_reaction(change % 2 == 0 ? 1 : 0);
+  $display("dvfs_park_abort: shortest follower reaction %s cycles", cycles_after(
+           follower_reaction_ps, 0));
+
   // Idle follower, abort swept over its whole sequence
   for (int to_drain = 1; to_drain < 200; to_drain++) begin
     follower_abort_case(to_drain, 1'b0, state);
@@ -809,6 +872,7 @@ task automatic test_dvfs_park_abort();
         state_key.name(),
         fstate_seen[state_key]
     );
+  $display("dvfs_park_abort: %0d pending SRE not withdrawn", late_sre_count);
   for (int kind = int'(FSTATE_DRAIN); kind <= int'(FSTATE_PARKING); kind++) begin
     fstate_e wanted = fstate_e'(kind);
     if (wanted == FSTATE_CATCHUP) continue;
