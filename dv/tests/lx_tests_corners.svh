@@ -6,8 +6,8 @@
 // fw_mr_x4: firmware MR commands at four times the refresh rate under load
 // ---------------------------------------------------------------------------
 localparam longint MR_LIMIT = 20000;
-localparam int MR_LOADED_COMMANDS = 24;
-localparam int MR_URGENT_COMMANDS = 12;
+localparam int MR_LOADED_COMMANDS = 48;
+localparam int MR_URGENT_COMMANDS = 32;
 
 longint          mr_worst       [NUM_INST];
 int              mr_done        [NUM_INST];
@@ -331,13 +331,15 @@ task automatic reset_asleep(lx_pwr_e state, int hold, int dwell, int round);
   lx_cover($sformatf("reset_in_%s", state.name()));
 
   // Reset, then the registers before INIT
+  reset_time    = lx_now();
+  reset_edges   = -1;
+  release_edges = -1;
+  reset_watch   = 1'b1;
+  reset_dut(hold);
   for (int inst = 0; inst < NUM_INST; inst++) begin
     trace[inst].delete();
     trace_on[inst] = 1'b1;
   end
-  reset_time  = lx_now();
-  reset_watch = 1'b1;
-  reset_dut(hold);
   wait_cycles(2);
   for (int inst = 0; inst < NUM_INST; inst++) begin
     reg_read(inst, REG_ID, data);

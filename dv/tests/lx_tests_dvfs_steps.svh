@@ -625,7 +625,9 @@ endfunction
 // and a pending SRE is withdrawn. An SRE issued before the abort reached the
 // follower leaves the pins no later than the follower's shortest reaction
 // from a peer input to a command, which is measured as the time from peer_req
-// to its PREA in completed changes with the follower idle. One cycle more is
+// to its PREA in completed changes with the follower idle. The idle follower
+// pulls refresh in, and a REFPB holds PREA off for tRFCpb, so the measurement
+// waits until the debt has reached the pull-in limit. One cycle more is
 // allowed for the slot phase. A later SRE was still pending at the abort.
 // The test cannot tell an SRE taken in the cycles in which the abort crosses
 // the follower's input stage.
@@ -807,7 +809,14 @@ task automatic test_dvfs_park_abort();
   error_limit = 400;
 
   // Follower reaction time
-  for (int change = 0; change < 6; change++) measure_follower_reaction(change % 2 == 0 ? 1 : 0);
+  begin
+    longint begin_cycle = cycle;
+    while (chan_debt[FOLLOWER] > -fws[FOLLOWER].ref_pullin + DEBT_SLACK && cycle - begin_cycle < 20000)
+      @(posedge clk);
+    if (chan_debt[FOLLOWER] > -fws[FOLLOWER].ref_pullin + DEBT_SLACK)
+      lx_error($sformatf("follower debt %0d, pull-in limit not reached", chan_debt[FOLLOWER]));
+  end
+  for (int change = 0; change < 8; change++) measure_follower_reaction(change % 2 == 0 ? 1 : 0);
   $display("dvfs_park_abort: shortest follower reaction %s cycles", cycles_after(
            follower_reaction_ps, 0));
 
