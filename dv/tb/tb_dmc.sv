@@ -909,6 +909,7 @@ module tb_dmc;
   `include "lx_tests_dvfs.svh"
   `include "lx_tests_power.svh"
   `include "lx_tests_standalone.svh"
+  `include "lx_tests_corners.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -959,6 +960,8 @@ module tb_dmc;
       "dvfs_park_abort":    test_dvfs_park_abort();
       "dvfs_reset_steps":   test_dvfs_reset_steps();
       "dvfs_standalone_abort": test_dvfs_standalone_abort();
+      "fw_mr_x4":           test_fw_mr_x4();
+      "power_reset":        test_power_reset();
       default:              lx_error($sformatf("unknown test %s", test_name));
     endcase
     end_test();
