@@ -142,8 +142,9 @@ specification as stated.
 4. Code review
 ==============
 
-A reading of the RTL and the testbenches raised the cases below. Each was
-reproduced by a test before it was fixed.
+A reading of the RTL, the testbenches and the layout reports raised the cases
+below. Each was reproduced by a test or a run before it was fixed, unless its
+row says otherwise.
 
 .. list-table:: Code review findings
    :header-rows: 1
@@ -234,3 +235,13 @@ reproduced by a test before it was fixed.
      - Moderate
      - The specification states that the writes of a full buffer become candidates only once no older read over the age cap can issue, and gives the bound. The full buffer still turns the mode first, so its writes go as soon as that read has issued
      - Assertion ``a_aged_read_beside_full_buffer`` in the scheduler checker, scheduler unit cases (an aged read beside a write buffer kept full, three cases)
+   * - C17
+     - The first layout of one AXI port stopped in clock tree synthesis when hold repair reached the flow's buffer limit at 3,657 buffers. The port's write data enters the register-file macros straight from the unit's inputs, and the constraints launched every input at a fixed 100 ps on an ideal clock, while the placed tree reached the macros after 181 ps at the fast corner and later still at the slow corner. Every such input was 135 ps short of the macro's 50 ps hold time at the fast corner and 201 ps at the slow one
+     - Moderate
+     - Input delays are taken from the clock at one of the block's own register clock pins, so the launch carries the tree's insertion delay at each corner, as a flop on the same tree would. The minimum delay of 20 ps lies below the fastest flop's clock-to-output time at the fast corner. The same change tightens setup on every input path by the insertion delay
+     - ``make pnr``, second layout of the port (hold repair with 720 buffers), and the layouts of the other units with the same constraints
+   * - C18
+     - A standalone instance raises its first PMIC or clock request in the cycle it issues PDE. The specification gives no gap between PDE and a clock change, so a clock controller that answers within a cycle could change the clock as CKE falls. Found by ``dvfs_standalone_abort``
+     - Moderate
+     - Open. The gap and its figure belong in the specification first, then in the sequencer and the channel model
+     - Listed in the README's known issues
