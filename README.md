@@ -99,10 +99,37 @@ machine here, so `make pnr` lays out each unit on its own from one
 `syn/config.mk` and one `syn/lx_dmc.sdc`. A hand-written wrapper in `syn/`
 turns each unit's interface ports into flat ports. The units are laid out in
 order of size: refresh, sequencer, PHY interface, one AXI port (the three are
-identical), tables, bank machines and scheduler. The sequencer's core is set to
-20 % utilization, because its pins do not fit the perimeter of a 45 % core. The port budgets assume a
-flop on one side of every path between units, so a path that crosses units
-without one is timed only by `make synth`.
+identical), tables, bank machines and scheduler. The scheduler is past 40,000
+cells, so it is laid out at half depth (16 entries, `syn/lx_sched_reduced_flat.sv`),
+and the full-depth unit is timed by `make synth` only. The sequencer's core is
+set to 20 % utilization, because its pins do not fit the perimeter of a 45 %
+core.
+
+Every input is taken to come from a flop on the same clock tree, so its delays
+are counted from the clock at one of the block's own register clock pins,
+which carries the tree's insertion delay at each corner. The maximum is 30 %
+of the period and the minimum 20 ps. Outputs have the same maximum and a
+minimum of 0 ps. A path that crosses units without a flop is timed only by
+`make synth`.
+
+The cells of each unit are given below, from a synthesis of its layout wrapper
+(`make synth LX_UNIT=<wrapper>`) and from one hierarchical synthesis of the
+whole block (`make synth SYNTH_HIERARCHICAL=1`), which keeps every module
+above 1,000 gate equivalents and so cannot optimize across those boundaries.
+The hierarchical run was made on the revision before the bank changes of
+code review C13 to C15, and the wrapper figure of `lx_bank` before C15.
+
+| Unit | Wrapper synthesis | In the hierarchical block |
+|---|---|---|
+| `lx_axi_port` (one of three) | 17,378 with 4 macros | 17,547 to 17,855 |
+| `lx_sched` | 55,562 (22,941 at half depth) | 58,464 |
+| `lx_bank` | 23,535 (27,361 before C13 and C14) | 47,964 |
+| `lx_optab` | 32,544 | 32,301 |
+| `lx_phyif` | 15,773 | 15,694 |
+| `lx_fsc` | 3,101 | 3,245 |
+| `lx_refresh` | 2,881 | 2,754 |
+| Top-level logic | none | 3,269 |
+| Whole block | none | 216,931 with 12 macros |
 
 | Path | Contents |
 |---|---|
@@ -129,7 +156,6 @@ Each names the make target that measured it.
 | Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | 3,444 cells, +675.0 ps setup, +8.2 ps hold, 7,207 um, 0 violations | `make pnr PNR_UNITS=lx_refresh_flat` |
 | Layout of `lx_fsc`, same figures | no negative slack, no DRC | 3,988 cells, +571.9 ps setup, +12.8 ps hold, 14,130 um, 0 violations | `make pnr PNR_UNITS=lx_fsc_flat` |
 | Layout of `lx_phyif`, same figures | no negative slack, no DRC | 19,243 cells, +414.8 ps setup, +11.6 ps hold, 74,414 um, 0 violations (before the reset register) | `make pnr PNR_UNITS=lx_phyif_flat` |
-| Cells of `lx_bank` after synthesis of its layout wrapper | at most 40,000 to be laid out whole | 23,535, with +97.7 ps setup slack at the slow corner under the port budgets | `make synth LX_UNIT=lx_bank_flat` |
 | Cells after synthesis of the whole block | none | 191,070 with 12 `fakeregfile_64x64` macros | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +471.9 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
 | Worst hold slack, fast corner, same netlist | 0 ps or more | -23.6 ps (see the known issues) | `make synth` |
