@@ -156,9 +156,9 @@ Each names the make target that measured it.
 | Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | 3,444 cells, +675.0 ps setup, +8.2 ps hold, 7,207 um, 0 violations | `make pnr PNR_UNITS=lx_refresh_flat` |
 | Layout of `lx_fsc`, same figures | no negative slack, no DRC | 3,988 cells, +571.9 ps setup, +12.8 ps hold, 14,130 um, 0 violations | `make pnr PNR_UNITS=lx_fsc_flat` |
 | Layout of `lx_phyif`, same figures | no negative slack, no DRC | 19,243 cells, +414.8 ps setup, +11.6 ps hold, 74,414 um, 0 violations (before the reset register) | `make pnr PNR_UNITS=lx_phyif_flat` |
-| Cells after synthesis of the whole block | none | 191,070 with 12 `fakeregfile_64x64` macros | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +471.9 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
-| Worst hold slack, fast corner, same netlist | 0 ps or more | -23.6 ps (see the known issues) | `make synth` |
+| Cells after synthesis of the whole block | none | 187,191 with 12 `fakeregfile_64x64` macros (3,298 s, 1.5 GB peak) | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +513.0 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
+| Worst hold slack, fast corner, same netlist | 0 ps or more | -55.0 ps (see the known issues) | `make synth` |
 | Port reorder-buffer proof, 4 slots, 2 IDs | unbounded, or a stated depth | PASS, unbounded by induction over 4 steps, in 26 s. The cover run takes 6 s and reaches a beat of the later visit after every slot has been allocated twice at step 10 | `make formal-axi_port` |
 | Netlist started from X in Icarus, `rst_n` low for two cycles, on the revision before the bank changes of code review C13 to C15 | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported | `make gl-reset` |
 | Netlist in Verilator with the platform's cell models, both instances, `random` test, seed 11, 60 bursts per port, 3200 MT/s, refresh on. The netlist is that of the revision before the bank changes of code review C13 to C15 | test passes with reads checked and at least one refresh | passed. 92 reads and 88 writes checked on the leader, 90 and 90 on the follower, 20 and 15 refreshes, no unknown data. The target took 1,409 s with three jobs: 909 s in Verilator at a peak of 5.07 GB, about 480 s for the C++ at -O0 at a peak of 2.7 GB, and 18 s for the 12 us of simulated time | `make gl-sim` |
@@ -180,7 +180,7 @@ without failing it.
 |---|---|
 | `dvfs_overhead` fails | The idle slow-down from point 0 to point 1 costs 65.0 and 65.5 cycles of controller overhead against the target of 64. This is the second attempt (71.5 before the delay codes were loaded back to back), so the miss is listed with its best figure. The other cases are 31.8 to 56.0 cycles |
 | Cover points never hit | `make coverage` is part of `make ci` and meets the line and branch targets, but eight cover-group bins of command slots are never hit: MRR in slot 1, PDE and PDX in slots 1 to 3 and SRX in slot 3. The specification allows each of them, and the stimulus each needs is given in the testbench document, section 5.5. They are listed in `dv/tests/cases/known_issues.txt`, so the target reports them without failing, and it fails once one of them is hit so that the list is kept current |
-| Hold at the fast corner | The synthesized netlist misses hold by 23.6 ps where a reorder-buffer slot flop drives the read address of its register-file macro directly, against the macro's 50 ps hold time. `make synth` repairs setup only, so the layout flow must add delay on these paths |
+| Hold at the fast corner | The synthesized block misses hold by 55.0 ps where AXI write data enters a register-file macro straight from the block's inputs, against the macro's 50 ps hold time. Before placement the clock is ideal, so the input's minimum delay of 20 ps is all the delay the path has. `make synth` repairs setup only. In layout the same path of one port met hold after the flow added 720 hold buffers, but the whole block is not laid out |
 | Layout | The refresh unit, the sequencer and the PHY interface have been laid out (the PHY interface on the revision before the reset register). The ports, the tables, the bank machines and the scheduler have not |
 | Gate-level simulation | `make gl-sim` is not run in CI because its build takes about 24 minutes and 5 GB on the shared machine. More than half of the Verilator time is spent inlining the 255,000 cell instances, and one build was stopped by the kernel when the shared machine ran out of memory. Verilator models the netlist in two states with every flop started at a random value, and the library's flop tables are replaced by plain flop models, so unknown values are checked only by `make gl-reset`. The target has not been shown to fail on a changed netlist, because each build takes so long |
 | Scheduler waits | An urgent entry of the other direction waits while an aged entry holds the mode, as the interface specification, section 5, states. The bounds of that section rest on an assumed slack of 1,024 cycles, which has not been derived. The slot arbiter's pass turn (code review C15) was found by reading the arbiter and has not been reproduced in simulation, and the pipeline model checks it with a limit of two losses where the RTL uses four |
