@@ -239,7 +239,7 @@ row says otherwise.
      - The first layout of one AXI port stopped in clock tree synthesis when hold repair reached the flow's buffer limit at 3,657 buffers. The port's write data enters the register-file macros straight from the unit's inputs, and the constraints launched every input at a fixed 100 ps on an ideal clock, while the placed tree reached the macros after 181 ps at the fast corner and later still at the slow corner. Every such input was 135 ps short of the macro's 50 ps hold time at the fast corner and 201 ps at the slow one
      - Moderate
      - Input delays are taken from the clock at one of the block's own register clock pins, so the launch carries the tree's insertion delay at each corner, as a flop on the same tree would. The minimum delay of 20 ps lies below the fastest flop's clock-to-output time at the fast corner. The same change tightens setup on every input path by the insertion delay
-     - ``make pnr``, second layout of the port (hold repair with 720 buffers), and the layouts of the other units with the same constraints
+     - ``make pnr``, second layout of the port. Hold was repaired with 720 buffers before routing, against 3,657 without reaching zero in the first layout. After detailed routing the port still misses hold by 18.3 ps at the fast corner, so the row stays open
    * - C18
      - A standalone instance raises its first PMIC or clock request in the cycle it issues PDE. The specification gives no gap between PDE and a clock change, so a clock controller that answers within a cycle could change the clock as CKE falls. Found by ``dvfs_standalone_abort``
      - Moderate
