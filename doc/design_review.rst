@@ -229,7 +229,7 @@ row says otherwise.
      - The slot arbiter puts column commands before ACTs and breaks ties with a round-robin pointer that column winners also move. A stream of column commands to one bank and of misses to the banks after it in turn can keep another bank's ACT losing without bound. The scheduler pipeline model failed its bank bound on the two-bank form of this case (model document, section 7.6). The case was found by reading the arbiter and was not reproduced in simulation
      - Serious
      - A bank whose four-CK command has lost the slot four times while it could issue takes a pass turn, one bank at a time, and issues ahead of the other banks. The pipeline model has the same turn, with a limit of two
-     - ``make model`` (bank bound of 16 cycles), bank unit test (random reads at 3200 MT/s, 90.8 % against 91.0 % before), assertion ``a_bank_progress``. The ``util_rd``, ``util_mix`` and ``util_seq`` top tests have not been run on this change
+     - ``make model`` (bank bound of 16 cycles), bank unit test (random reads at 3200 MT/s, 90.8 % against 91.0 % before), assertion ``a_bank_progress``. With the turn, ``util_rd`` gives 79.1 % (79.7 % before), ``util_mix`` 70.6 % (70.2 %) and ``util_seq`` 99.0 %
    * - C16
      - The specification let a full write buffer hold the mode against the oldest read over the age cap, so masters that keep a write buffer full could hold that read back. The RTL already made only the aged entry's direction eligible, but no test or check bounded the read's wait
      - Moderate

@@ -148,8 +148,8 @@ Each names the make target that measured it.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Random 64-byte reads, three ports, eight banks, 3200 MT/s, refresh on | at least 70 % | 79.7 %, mean ACT gap 20.1 CK | `make top-util_rd` |
-| 2:1 read-write mix | at least 60 % | 70.2 %, mean ACT gap 22.1 CK | `make top-util_mix` |
+| Random 64-byte reads, three ports, eight banks, 3200 MT/s, refresh on | at least 70 % | 79.1 %, mean ACT gap 20.2 CK | `make top-util_rd` |
+| 2:1 read-write mix | at least 60 % | 70.6 %, mean ACT gap 22.1 CK | `make top-util_mix` |
 | Sequential streams | at least 90 % | 99.0 % | `make top-util_seq` |
 | Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 31.8 to 65.5 cycles. The idle slow-down (65.0 and 65.5) misses | `make top-dvfs_overhead` |
 | 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,573 and 29,748 reads, 29,370 and 29,068 writes checked on the two instances, no error | `make top-dvfs_1000` |
