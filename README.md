@@ -152,7 +152,7 @@ Each names the make target that measured it.
 | 2:1 read-write mix | at least 60 % | 70.6 %, mean ACT gap 22.1 CK | `make top-util_mix` |
 | Sequential streams | at least 90 % | 99.0 % | `make top-util_seq` |
 | Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 31.8 to 65.5 cycles. The idle slow-down (65.0 and 65.5) misses | `make top-dvfs_overhead` |
-| 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,573 and 29,748 reads, 29,370 and 29,068 writes checked on the two instances, no error | `make top-dvfs_1000` |
+| 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,627 and 29,862 reads, 29,397 and 29,178 writes checked on the two instances, no error | `make top-dvfs_1000` |
 | Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | on an earlier revision with the earlier input delays (100 ps minimum on an ideal clock): 3,444 cells, +675.0 ps setup, +8.2 ps hold, 7,207 um, 0 violations | `make pnr PNR_UNITS=lx_refresh_flat` |
 | Layout of `lx_fsc`, same figures | no negative slack, no DRC | on an earlier revision with the earlier input delays: 3,988 cells, +571.9 ps setup, +12.8 ps hold, 14,130 um, 0 violations | `make pnr PNR_UNITS=lx_fsc_flat` |
 | Layout of `lx_phyif`, same figures | no negative slack, no DRC | on an earlier revision with the earlier input delays: 19,243 cells, +414.8 ps setup, +11.6 ps hold, 74,414 um, 0 violations (before the reset register) | `make pnr PNR_UNITS=lx_phyif_flat` |
