@@ -157,6 +157,7 @@ Each names the make target that measured it.
 | Layout of `lx_fsc`, same figures | no negative slack, no DRC | on an earlier revision with the earlier input delays: 3,988 cells, +571.9 ps setup, +12.8 ps hold, 14,130 um, 0 violations | `make pnr PNR_UNITS=lx_fsc_flat` |
 | Layout of `lx_phyif`, same figures | no negative slack, no DRC | on an earlier revision with the earlier input delays: 19,243 cells, +414.8 ps setup, +11.6 ps hold, 74,414 um, 0 violations (before the reset register) | `make pnr PNR_UNITS=lx_phyif_flat` |
 | Layout of one `lx_axi_port`, same figures | no negative slack, no DRC | 19,010 cells with 4 macros, +398.2 ps setup, -18.3 ps hold at the fast corner (see the known issues), 105,309 um, 0 violations, 122 min at a peak of 6.9 GB | `make pnr PNR_UNITS=lx_axi_port_flat` |
+| Layout of `lx_optab`, same figures | no negative slack, no DRC | 32,269 cells, +42.5 ps setup, +2.8 ps hold, 162,060 um, 0 violations, 171 min at a peak of 10.1 GB | `make pnr PNR_UNITS=lx_optab_flat` |
 | Cells after synthesis of the whole block, on the revision before the arbiter pass turn of code review C15 | none | 187,191 with 12 `fakeregfile_64x64` macros (3,298 s, 1.5 GB peak) | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +513.0 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
 | Worst hold slack, fast corner, same netlist | 0 ps or more | -55.0 ps (see the known issues) | `make synth` |
@@ -183,7 +184,7 @@ without failing it.
 | `power_bursty` seed 182 fails in `make regress` | After idle gap 22 of instance 1, STATE reads POWER 1 (power-down) while the channel model is active before and after the read. The trace shows a PDE at the pins 2.5 ns before the check and a PDX 12.5 ns after it, so the controller entered power-down for five cycles as a burst arrived. The check takes the channel as still when its own view of the power state is the same before and after the register read, and that view lags the pins, so the case is most likely a race in the check. It was found on the revision with the bank changes of code review C13 to C15 and has not been fixed |
 | Cover points never hit | `make coverage` is part of `make ci` and meets the line and branch targets, but seven cover-group bins of command slots are never hit: PDE and PDX in slots 1 to 3 and SRX in slot 2. The specification allows each of them. An exit raced with its entry reaches the pins at least 9 CK after the entry, so tCKE and tSR hold it only at 3200 MT/s, and these bins need a raced PDE or SRE there (testbench document, section 5.5). They are listed in `dv/tests/cases/known_issues.txt`, so the target reports them without failing, and it fails once one of them is hit so that the list is kept current |
 | Hold at the fast corner | The synthesized block misses hold by 55.0 ps where AXI write data enters a register-file macro straight from the block's inputs, against the macro's 50 ps hold time. Before placement the clock is ideal, so the input's minimum delay of 20 ps is all the delay the path has. `make synth` repairs setup only. In the layout of one port the flow repaired these paths with 720 hold buffers before routing, and after detailed routing they miss by 18.3 ps (see Layout) |
-| Layout | Two attempts at the AXI port missed hold. The first stopped in clock tree synthesis at the flow's limit of hold buffers, because the inputs that drive its register-file macros were launched on an ideal clock (code review C17). The second, with the input delays taken from a register clock pin, met hold after clock tree synthesis with 720 buffers, but after detailed routing it misses hold by 18.3 ps at the fast corner, from an input of read data into a reorder-buffer macro. The flow repairs hold only before detailed routing, so the next step is a hold margin in `syn/config.mk`. The refresh unit, the sequencer and the PHY interface were laid out on an earlier revision with the earlier input delays. The tables, the bank machines and the half-depth scheduler have been placed and routed globally on this revision, but their detailed routing has not finished |
+| Layout | Two attempts at the AXI port missed hold. The first stopped in clock tree synthesis at the flow's limit of hold buffers, because the inputs that drive its register-file macros were launched on an ideal clock (code review C17). The second, with the input delays taken from a register clock pin, met hold after clock tree synthesis with 720 buffers, but after detailed routing it misses hold by 18.3 ps at the fast corner, from an input of read data into a reorder-buffer macro. The flow repairs hold only before detailed routing, so the next step is a hold margin in `syn/config.mk`. The refresh unit, the sequencer and the PHY interface were laid out on an earlier revision with the earlier input delays. The tables are laid out on this revision and meet every limit. The bank machines and the half-depth scheduler have been placed and routed globally, but their detailed routing has not finished |
 | Gate-level simulation | `make gl-sim` is not run in CI because its build takes about 24 minutes and 5 GB on the shared machine. More than half of the Verilator time is spent inlining the 255,000 cell instances, and one build was stopped by the kernel when the shared machine ran out of memory. Verilator models the netlist in two states with every flop started at a random value, and the library's flop tables are replaced by plain flop models, so unknown values are checked only by `make gl-reset`. The target has not been shown to fail on a changed netlist, because each build takes so long |
 | Scheduler waits | An urgent entry of the other direction waits while an aged entry holds the mode, as the interface specification, section 5, states. The bounds of that section rest on an assumed slack of 1,024 cycles, which has not been derived. The slot arbiter's pass turn (code review C15) was found by reading the arbiter and has not been reproduced in simulation, and the pipeline model checks it with a limit of two losses where the RTL uses four |
 | Late bank candidate | A candidate that changes in the cycle before a due row-hit read delays it by two cycles (24 CK instead of 16). The bank unit test therefore measures its row-hit gaps only after twice the age cap |
