@@ -9,8 +9,10 @@ export DESIGN_NAME         = $(LX_UNIT)
 export DESIGN_NICKNAME     = $(LX_UNIT)
 
 export LX_ROOT            ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+# A unit reads every wrapper, because the half-depth scheduler wrapper
+# instantiates the full-depth one.
 export VERILOG_FILES       = $(addprefix $(LX_ROOT)/,$(shell cat $(LX_ROOT)/rtl/lx_dmc.f)) \
-                             $(wildcard $(LX_ROOT)/syn/$(LX_UNIT).sv)
+                             $(if $(filter-out lx_dmc,$(LX_UNIT)),$(wildcard $(LX_ROOT)/syn/lx_*_flat.sv))
 export SDC_FILE            = $(LX_ROOT)/syn/lx_dmc.sdc
 
 # Synthesis

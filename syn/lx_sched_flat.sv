@@ -4,7 +4,9 @@
 
 module lx_sched_flat
   import lx_pkg::*;
-(
+#(
+    parameter int DEPTH = QDEPTH
+) (
     input logic clk,
     input logic rst_n,
 
@@ -83,7 +85,9 @@ module lx_sched_flat
   assign cand.issue_valid = issue_valid;
   assign cand.issue_qidx  = issue_qidx;
 
-  lx_sched u_sched (
+  lx_sched #(
+      .DEPTH(DEPTH)
+  ) u_sched (
       .clk     (clk),
       .rst_in_n(rst_n),
       .cfg     (cfg),

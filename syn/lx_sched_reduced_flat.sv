@@ -40,65 +40,31 @@ module lx_sched_reduced_flat
 
   // Half the queue, so the unit fits one layout run here. Ports keep their
   // full widths, and queue indices stay below the depth.
-  localparam int REDUCED_DEPTH = QDEPTH / 2;
-
-  lx_cfg_if cfg ();
-  lx_seq_if seq ();
-  lx_chunk_if chunk0 ();
-  lx_chunk_if chunk1 ();
-  lx_chunk_if chunk2 ();
-  lx_cand_if cand ();
-
-  assign cfg.timing       = timing;
-  assign cfg.gcfg         = gcfg;
-  assign sched_empty      = seq.sched_empty;
-  assign seq.adm_stop     = adm_stop;
-
-  // Port chunks
-  assign chunk0.rd_valid  = rd_valid[0];
-  assign chunk0.rd_chunk  = rd_chunk[0];
-  assign rd_ready[0]      = chunk0.rd_ready;
-  assign chunk0.wr_valid  = wr_valid[0];
-  assign chunk0.wr_chunk  = wr_chunk[0];
-  assign wr_ready[0]      = chunk0.wr_ready;
-  assign chunk0.wbuf_full = wbuf_full[0];
-  assign chunk1.rd_valid  = rd_valid[1];
-  assign chunk1.rd_chunk  = rd_chunk[1];
-  assign rd_ready[1]      = chunk1.rd_ready;
-  assign chunk1.wr_valid  = wr_valid[1];
-  assign chunk1.wr_chunk  = wr_chunk[1];
-  assign wr_ready[1]      = chunk1.wr_ready;
-  assign chunk1.wbuf_full = wbuf_full[1];
-  assign chunk2.rd_valid  = rd_valid[2];
-  assign chunk2.rd_chunk  = rd_chunk[2];
-  assign rd_ready[2]      = chunk2.rd_ready;
-  assign chunk2.wr_valid  = wr_valid[2];
-  assign chunk2.wr_chunk  = wr_chunk[2];
-  assign wr_ready[2]      = chunk2.wr_ready;
-  assign chunk2.wbuf_full = wbuf_full[2];
-
-  // Bank candidates
-  assign cand_valid       = cand.cand_valid;
-  assign best             = cand.best;
-  assign row_hit_pending  = cand.row_hit_pending;
-  assign bank_pending     = cand.bank_pending;
-  assign cand.open_valid  = open_valid;
-  assign cand.open_row    = open_row;
-  assign cand.issue_valid = issue_valid;
-  assign cand.issue_qidx  = issue_qidx;
-
-  lx_sched #(
-      .DEPTH(REDUCED_DEPTH)
-  ) u_sched (
-      .clk     (clk),
-      .rst_in_n(rst_n),
-      .cfg     (cfg),
-      .seq     (seq),
-      .chunk0  (chunk0),
-      .chunk1  (chunk1),
-      .chunk2  (chunk2),
-      .cand    (cand),
-      .urgent_i(urgent_i)
+  lx_sched_flat #(
+      .DEPTH(QDEPTH / 2)
+  ) u_flat (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .timing         (timing),
+      .gcfg           (gcfg),
+      .sched_empty    (sched_empty),
+      .adm_stop       (adm_stop),
+      .rd_valid       (rd_valid),
+      .rd_chunk       (rd_chunk),
+      .rd_ready       (rd_ready),
+      .wr_valid       (wr_valid),
+      .wr_chunk       (wr_chunk),
+      .wr_ready       (wr_ready),
+      .wbuf_full      (wbuf_full),
+      .cand_valid     (cand_valid),
+      .best           (best),
+      .row_hit_pending(row_hit_pending),
+      .bank_pending   (bank_pending),
+      .open_valid     (open_valid),
+      .open_row       (open_row),
+      .issue_valid    (issue_valid),
+      .issue_qidx     (issue_qidx),
+      .urgent_i       (urgent_i)
   );
 
 endmodule
