@@ -67,6 +67,9 @@ controller are outside the block and are not reset by it. The system must
 restore the boot voltage and the boot clock before ``rst_n`` is released, and
 firmware must initialize with the point that matches them (section 8).
 
+A reset of one instance of a pair while the other keeps running is
+described in section 9.6.
+
 The first transfers after reset fall in the cycles below.
 
 .. table:: First transfers after reset
@@ -582,8 +585,10 @@ in its own 32-bit register, value in the low bits.
    0x74    CLK_SEL      8      Clock-controller select code
    0x78    MR_COUNT     5, 3   Pre-stage count [4:0] (0 to 16), switch count
                                [10:8] (0 to 4)
+   0x7C    T_CKELCK     12     CKE low to a clock change, CK (section 9.2)
    0x80    PRE_MR0..15  16     Pre-stage pairs, address [7:0], value [15:8]
    0xC0    SW_MR0..3    16     Switch pairs, address [7:0], value [15:8]
+   0xD0    T_CKCKEH     12     Stable clock to CKE high, CK (section 9.2)
    0xE0    DLY0..7      8      Delay codes, index lane x 4 + kind
    ======  ===========  =====  =================================================
 
@@ -681,7 +686,7 @@ event bits [7:0] with their masks, and ``irq_error_o`` that of the error bits
    17   DRAIN_TIMEOUT    Abort cause
    18   PEER_TIMEOUT     Abort cause
    19   FATAL            A failure while undoing an abort
-   20   DONE_LATE        The follower's done arrived after the peer timeout
+   20   DONE_LATE        No follower done within TO_PEER after go
    ===  ===============  =========================================================
 
 8.3 Firmware commands
@@ -759,16 +764,34 @@ instance then runs these steps.
 9. Resume admission. The follower reports done, and the leader acknowledges the
    request with result done.
 
+The DRAM needs settling time on both sides of a clock change, which the
+instance that talks to the clock controller keeps. A clock request, whether
+of the change or of an undo, is raised no earlier than T_CKELCK after the
+later of its own PDE and, on a leader, the first cycle in which it sees the
+follower parked. After the acknowledge of a clock request the leader or the
+standalone instance issues no PDX, and sends neither go nor abort, until
+T_CKCKEH has passed. T_CKELCK is taken from the table of the point whose clock
+runs before the request and T_CKCKEH from that of the point whose clock runs
+after the acknowledge. Both count CK of that clock and are rounded up to whole
+cycles. A follower that leaves its park on the fall of ``peer_req`` (section
+9.6) waits T_CKCKEH of its own point before its PDX.
+
 A target whose tCK is smaller than the current point's is a speed-up, and
 every other target is handled as a slow-down. The old point's tCK, PMIC code and
 clock select are taken at the start of the change and used for any undo.
 
-Go is the commit point. After go no handshake is undone. A follower done that
-arrives after the peer timeout sets DONE_LATE and still completes the change.
-After an abort the leader waits up to TO_PEER for the follower's done and then
-finishes.
+Go is the commit point. After go no handshake is undone. The leader then waits
+for the follower's done for at most TO_PEER cycles, counted from go. If the
+timeout expires first, the leader completes the change with result done and
+sets DONE_LATE, and a done that arrives later is ignored. After an abort the
+leader waits up to TO_PEER for the follower's done and then finishes. A
+TO_PEER of zero never expires, so the leader then waits for done without
+limit.
 
-A follower starts a change only on a new tag with the command at none. It
+A follower starts a change when ``peer_req`` is high with the command at none
+and either the tag differs from that of its last change or ``peer_req`` was
+low in the cycle before. After its own reset it starts none until it has seen
+``peer_req`` low, so it never joins a change that was already in progress. It
 aborts, with cause 9, on abort, on a tag change or when ``peer_req`` falls. Its
 own drain timeout aborts it with cause 5 and reports the cause to the leader by
 never parking. An abort that reaches a follower before it parks is taken once
@@ -851,3 +874,47 @@ park or done is matched only with the current tag.
    ================  ========  =================================================
 
 A parked follower has no timeout of its own and waits for go, abort or fatal.
+
+9.6 Reset of one instance
+-------------------------
+
+The two instances of a pair can be reset one at a time. The instance that is
+reset behaves as in section 1.2, and its peer outputs are low from the cycle
+after its first low sample of ``rst_n``. The other instance sees this as
+``peer_req`` low (its leader was reset) or as park and done low (its follower
+was reset). The instance not reset never hangs on it, given a non-zero
+TO_PEER, and keeps every transaction it has accepted. Its outcome depends on
+the step of the change it is in, as listed below.
+
+.. table:: Reset of one instance during a change
+
+   =======================  =================  ===============================================
+   Instance reset           Step of the other  Outcome on the other instance
+   =======================  =================  ===============================================
+   Follower                 No change          None
+   Follower                 Steps 1 to 5       The follower never parks. The leader aborts
+                                               with cause 6 when TO_PEER expires in its wait
+                                               for the park, and finishes after a further
+                                               TO_PEER without done
+   Follower                 Steps 6 to 9       The leader completes the change, which commits
+                                               at go, and sets DONE_LATE when TO_PEER expires
+                                               after go
+   Leader                   No change          None
+   Leader                   Steps 1 to 5       The follower aborts with cause 9 and resumes
+                                               at the old point
+   Leader                   Parked (step 6)    The follower aborts with cause 9, waits
+                                               T_CKCKEH and leaves self-refresh at the old
+                                               point
+   Leader                   Steps 7 to 9       The follower completes the change and resumes
+                                               at the new point
+   Either                   Fatal              The other instance stays fatal until its own
+                                               reset
+   =======================  =================  ===============================================
+
+The clock and the voltage are shared by the pair, and the leader's handshakes
+may have changed them before its reset. A follower parked at that time goes
+back to its old point. The system must therefore restore the clock and the
+voltage of the point that the change started from before it resets the leader
+alone in step 6. In every case, firmware initializes the reset instance with
+the point whose clock runs at the time, and a reset follower joins the next
+change that starts after it has seen ``peer_req`` low.

@@ -42,6 +42,8 @@ module lx_optab_tab
   localparam logic [WORD_W-1:0] W_PMIC_CODE = WORD_W'(TAB_PMIC_CODE >> 2);
   localparam logic [WORD_W-1:0] W_CLK_SEL = WORD_W'(TAB_CLK_SEL >> 2);
   localparam logic [WORD_W-1:0] W_MR_COUNT = WORD_W'(TAB_MR_COUNT >> 2);
+  localparam logic [WORD_W-1:0] W_CKELCK = WORD_W'(TAB_T_CKELCK >> 2);
+  localparam logic [WORD_W-1:0] W_CKCKEH = WORD_W'(TAB_T_CKCKEH >> 2);
   localparam logic [WORD_W-1:0] W_PRE_MR = WORD_W'(TAB_PRE_MR >> 2);
   localparam logic [WORD_W-1:0] W_SW_MR = WORD_W'(TAB_SW_MR >> 2);
   localparam logic [WORD_W-1:0] W_DLY = WORD_W'(TAB_DLY >> 2);
@@ -59,7 +61,7 @@ module lx_optab_tab
   endfunction
 
   function automatic logic word_mapped(logic [WORD_W-1:0] word);
-    return (word <= W_MR_COUNT) ||
+    return (word <= W_CKELCK) || (word == W_CKCKEH) ||
         ((word >= W_PRE_MR) && (word < W_PRE_END)) ||
         ((word >= W_SW_MR) && (word < W_SW_END)) ||
         (word >= W_DLY);
@@ -79,6 +81,8 @@ module lx_optab_tab
         W_TCK_PS:    value[TCK_PS_W-1:0] = t.tck_ps;
         W_PMIC_CODE: value[7:0] = t.pmic_code;
         W_CLK_SEL:   value[7:0] = t.clk_sel;
+        W_CKELCK:    value[TIM_W-1:0] = t.t_ckelck;
+        W_CKCKEH:    value[TIM_W-1:0] = t.t_ckckeh;
         W_MR_COUNT:  value = {21'd0, t.sw_count, 3'd0, t.pre_count};
         default: begin
           if (word >= W_DLY) begin
@@ -110,6 +114,8 @@ module lx_optab_tab
         W_TCK_PS:    next.tck_ps = value[TCK_PS_W-1:0];
         W_PMIC_CODE: next.pmic_code = value[7:0];
         W_CLK_SEL:   next.clk_sel = value[7:0];
+        W_CKELCK:    next.t_ckelck = value[TIM_W-1:0];
+        W_CKCKEH:    next.t_ckckeh = value[TIM_W-1:0];
         W_MR_COUNT: begin
           next.pre_count = value[PRE_CNT_W-1:0];
           next.sw_count  = value[8+:SW_CNT_W];

@@ -79,6 +79,8 @@
 #define LX_TAB_PMIC_CODE            0x70u
 #define LX_TAB_CLK_SEL              0x74u
 #define LX_TAB_MR_COUNT             0x78u
+#define LX_TAB_T_CKELCK             0x7Cu
+#define LX_TAB_T_CKCKEH             0xD0u
 #define LX_TAB_PRE_MR(i)            (0x80u + 4u * (unsigned)(i))
 #define LX_TAB_SW_MR(i)             (0xC0u + 4u * (unsigned)(i))
 #define LX_TAB_DLY(i)               (0xE0u + 4u * (unsigned)(i))

@@ -84,6 +84,8 @@ static const header_entry_t entries[] = {
     ENTRY(LX_TAB_PMIC_CODE),
     ENTRY(LX_TAB_CLK_SEL),
     ENTRY(LX_TAB_MR_COUNT),
+    ENTRY(LX_TAB_T_CKELCK),
+    ENTRY(LX_TAB_T_CKCKEH),
     ENTRY(LX_TAB_PRE_MR(0)),
     ENTRY(LX_TAB_PRE_MR(1)),
     ENTRY(LX_TAB_PRE_MR(2)),

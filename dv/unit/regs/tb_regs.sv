@@ -301,6 +301,8 @@ module tb_regs;
     expect_value("LX_TAB_PMIC_CODE", TAB_PMIC_CODE);
     expect_value("LX_TAB_CLK_SEL", TAB_CLK_SEL);
     expect_value("LX_TAB_MR_COUNT", TAB_MR_COUNT);
+    expect_value("LX_TAB_T_CKELCK", TAB_T_CKELCK);
+    expect_value("LX_TAB_T_CKCKEH", TAB_T_CKCKEH);
     for (int i = 0; i < PRE_MR_MAX; i++) begin
       expect_value($sformatf("LX_TAB_PRE_MR(%0d)", i), TAB_PRE_MR + 4 * i);
     end
@@ -766,6 +768,8 @@ module tb_regs;
       values["TCK_PS"] = $urandom & hv("LX_TAB_TCK_PS_MASK");
       values["PMIC"]   = $urandom & hv("LX_TAB_PMIC_CODE_MASK");
       values["CLK"]    = $urandom & hv("LX_TAB_CLK_SEL_MASK");
+      values["CKELCK"] = $urandom & hv("LX_TAB_TIMING_MASK");
+      values["CKCKEH"] = $urandom & hv("LX_TAB_TIMING_MASK");
       values["PRE"]    = $urandom_range(0, 16);
       values["SW"]     = $urandom_range(0, 4);
       write_reg(base + hv("LX_TAB_PHY_RL"), values["PHY_RL"]);
@@ -773,6 +777,8 @@ module tb_regs;
       write_reg(base + hv("LX_TAB_TCK_PS"), values["TCK_PS"]);
       write_reg(base + hv("LX_TAB_PMIC_CODE"), values["PMIC"]);
       write_reg(base + hv("LX_TAB_CLK_SEL"), values["CLK"]);
+      write_reg(base + hv("LX_TAB_T_CKELCK"), values["CKELCK"] | 32'hf000_0000);
+      write_reg(base + hv("LX_TAB_T_CKCKEH"), values["CKCKEH"] | 32'hf000_0000);
       write_reg(base + hv("LX_TAB_MR_COUNT"), field_put("LX_MR_COUNT_PRE", values["PRE"]
                 ) | field_put("LX_MR_COUNT_SW", values["SW"]));
       for (int i = 0; i < PRE_MR_MAX; i++) begin
@@ -799,7 +805,8 @@ module tb_regs;
       check(
           t.timing.phy_rl == PHYRL_W'(values["PHY_RL"]) && t.timing.t_refi == REFI_W'(values["T_REFI"]) &&
             t.tck_ps == TCK_PS_W'(values["TCK_PS"]) && t.pmic_code == 8'(values["PMIC"]) &&
-            t.clk_sel == 8'(values["CLK"]) && t.pre_count == PRE_CNT_W'(values["PRE"]) &&
+            t.clk_sel == 8'(values["CLK"]) && t.t_ckelck == TIM_W'(values["CKELCK"]) &&
+            t.t_ckckeh == TIM_W'(values["CKCKEH"]) && t.pre_count == PRE_CNT_W'(values["PRE"]) &&
             t.sw_count == SW_CNT_W'(values["SW"]),
           $sformatf("table %0d fields", point));
       for (int i = 0; i < PRE_MR_MAX; i++) begin
@@ -820,6 +827,10 @@ module tb_regs;
       end
       read_reg(base + hv("LX_TAB_T_RCD"), word);
       check(word == values["LX_TAB_T_RCD"], "timing reserved bits");
+      read_reg(base + hv("LX_TAB_T_CKELCK"), word);
+      check(word == values["CKELCK"], "T_CKELCK read back");
+      read_reg(base + hv("LX_TAB_T_CKCKEH"), word);
+      check(word == values["CKCKEH"], "T_CKCKEH read back");
       read_reg(base + hv("LX_TAB_MR_COUNT"), word);
       check(field_get("LX_MR_COUNT_PRE", word) == values["PRE"] && field_get("LX_MR_COUNT_SW", word
             ) == values["SW"], "MR_COUNT read back");
@@ -941,7 +952,7 @@ module tb_regs;
     int unsigned earlier;
     int unsigned later;
     bit          error;
-    bad = '{32'h074, 32'h100, 32'h3fc, 32'h47c, 32'h4d0, 32'h5dc, 32'h800, 32'hffc, 32'h011};
+    bad = '{32'h074, 32'h100, 32'h3fc, 32'h4d4, 32'h4dc, 32'h5dc, 32'h800, 32'hffc, 32'h011};
     read_reg(hv("LX_REG_QUEUE"), earlier);
     foreach (bad[i]) begin
       write_reg(hv("LX_REG_IRQ_STATUS"), 32'hffff_ffff);
