@@ -765,34 +765,48 @@ instance then runs these steps.
    request with result done.
 
 The DRAM needs settling time on both sides of a clock change, which the
-instance that talks to the clock controller keeps. A clock request, whether
-of the change or of an undo, is raised no earlier than T_CKELCK after the
-later of its own PDE and, on a leader, the first cycle in which it sees the
-follower parked. After the acknowledge of a clock request the leader or the
-standalone instance issues no PDX, and sends neither go nor abort, until
-T_CKCKEH has passed. T_CKELCK is taken from the table of the point whose clock
-runs before the request and T_CKCKEH from that of the point whose clock runs
-after the acknowledge. Both count CK of that clock and are rounded up to whole
-cycles. A follower that leaves its park on the fall of ``peer_req`` (section
-9.6) waits T_CKCKEH of its own point before its PDX.
+instance that talks to the clock controller keeps. A PDE issued in slot p of
+cycle c allows a clock request, of the change or of an undo, from cycle
+c + ceil((p + T_CKELCK) / 4) on. A follower raises park no earlier than the
+cycle after its PDE, so a leader takes the follower's PDE as issued in slot 3
+of the cycle before the first cycle in which it sees park, and waits for both
+PDEs. After each clock acknowledge, of the change or of an undo, the instance
+issues no PDX and sends neither go nor abort, and raises no further clock
+request, before cycle a + ceil(T_CKCKEH / 4), where a is the first cycle in
+which ``clkc_ack_i`` is sampled high. The clock controller must have the new
+clock stable when it raises its acknowledge. T_CKELCK is taken from the table
+of the point whose clock runs before the request and T_CKCKEH from that of the
+point whose clock runs after the acknowledge, and both count CK of that clock.
+The old point's fields are captured at the start of a change, like its tCK.
+The PHY delays CKE with the command slots, so firmware adds the PHY's command
+delay to T_CKELCK. A follower that leaves its park on the fall of
+``peer_req`` (section 9.6) waits T_CKCKEH of its own point before its PDX.
 
 A target whose tCK is smaller than the current point's is a speed-up, and
 every other target is handled as a slow-down. The old point's tCK, PMIC code and
 clock select are taken at the start of the change and used for any undo.
 
-Go is the commit point. After go no handshake is undone. The leader then waits
-for the follower's done for at most TO_PEER cycles, counted from go. If the
-timeout expires first, the leader completes the change with result done and
-sets DONE_LATE, and a done that arrives later is ignored. After an abort the
-leader waits up to TO_PEER for the follower's done and then finishes. A
-TO_PEER of zero never expires, so the leader then waits for done without
-limit.
+Go is the commit point. After go no handshake is undone. The leader waits for
+the follower's park for at most TO_PEER cycles from its own PDE, and for the
+follower's done for at most TO_PEER cycles from the cycle in which it raises
+go on ``peer_cmd_o``. A done seen in the cycle in which the timeout expires is
+in time. If the wait for done expires first, the leader completes the change
+as done with cause 0, sets CHG_DONE and DONE_LATE, counts it in CNT_CHANGE,
+and ignores a done that arrives later. DONE_LATE is an error bit, so it raises
+``irq_error_o`` when IRQ_ERROR_MASK enables it. After an abort the leader waits
+up to TO_PEER for the follower's done and then finishes. A TO_PEER of zero
+never expires, so the leader then waits without limit.
 
-A follower starts a change when ``peer_req`` is high with the command at none
-and either the tag differs from that of its last change or ``peer_req`` was
-low in the cycle before. After its own reset it starts none until it has seen
-``peer_req`` low, so it never joins a change that was already in progress. It
-aborts, with cause 9, on abort, on a tag change or when ``peer_req`` falls. Its
+Both roles reset the tag to 0, and the leader toggles it when it raises
+``peer_req`` for a change. A follower that is initialized and not fatal starts
+a change when ``peer_req`` is high with the command at none and it has seen
+``peer_req`` low, while initialized, in some cycle since it last started a
+change or was reset. It remembers such a low sample while it is busy. So a
+follower never joins a change that was in progress when it was reset or
+initialized, and it catches a new change that begins while it is still
+finishing the last one. It takes the tag of the change it starts. Until it
+has seen go, it aborts with cause 9 on abort, on a tag change or when
+``peer_req`` falls. After go it ignores all three until it has resumed. Its
 own drain timeout aborts it with cause 5 and reports the cause to the leader by
 never parking. An abort that reaches a follower before it parks is taken once
 the sequence command in progress has been issued. A pending SRE is withdrawn
@@ -857,8 +871,10 @@ the device unchanged. ``dvfs_status_o`` holds result [1:0] (1 done, 2 aborted,
 
 The peer port joins a leader's outputs to a follower's inputs and the reverse.
 The leader drives req, point, tag and cmd. The follower drives park and done
-and echoes the tag on its ``peer_tag_o``. Each change toggles the tag, and a
-park or done is matched only with the current tag.
+and drives on its ``peer_tag_o`` the tag of its current or last change. Park
+and done fall in the cycle in which the follower starts a change. Done is high
+only while ``peer_req`` is high with the tag of the follower's change, and a
+park or done is matched only with the leader's current tag.
 
 .. table:: Peer signals
 
@@ -888,33 +904,37 @@ the step of the change it is in, as listed below.
 
 .. table:: Reset of one instance during a change
 
-   =======================  =================  ===============================================
-   Instance reset           Step of the other  Outcome on the other instance
-   =======================  =================  ===============================================
-   Follower                 No change          None
-   Follower                 Steps 1 to 5       The follower never parks. The leader aborts
-                                               with cause 6 when TO_PEER expires in its wait
-                                               for the park, and finishes after a further
-                                               TO_PEER without done
-   Follower                 Steps 6 to 9       The leader completes the change, which commits
-                                               at go, and sets DONE_LATE when TO_PEER expires
-                                               after go
-   Leader                   No change          None
-   Leader                   Steps 1 to 5       The follower aborts with cause 9 and resumes
-                                               at the old point
-   Leader                   Parked (step 6)    The follower aborts with cause 9, waits
-                                               T_CKCKEH and leaves self-refresh at the old
-                                               point
-   Leader                   Steps 7 to 9       The follower completes the change and resumes
-                                               at the new point
-   Either                   Fatal              The other instance stays fatal until its own
-                                               reset
-   =======================  =================  ===============================================
+   =======================  ==================  ===============================================
+   Instance reset           Step of the other   Outcome on the other instance
+   =======================  ==================  ===============================================
+   Follower                 No change           None
+   Follower                 Before the leader   The follower never parks. The leader aborts
+                            has seen park       with cause 6 when TO_PEER expires in its wait
+                                                for the park, and finishes after a further
+                                                TO_PEER without done
+   Follower                 After the leader    The leader runs its handshakes as usual and,
+                            has seen park       if it sends go, completes the change with
+                                                DONE_LATE when TO_PEER expires after go
+   Leader                   No change           None
+   Leader                   Steps 1 to 5, or    The follower aborts with cause 9 and resumes
+                            step 6 before the   at the old point, after T_CKCKEH if it had
+                            first handshake     parked
+                            request
+   Leader                   From the first      Not allowed (see below)
+                            handshake request
+                            to go or abort
+   Leader                   After go            The follower completes the change and resumes
+                                                at the new point
+   Either                   Fatal               The other instance stays fatal until its own
+                                                reset
+   =======================  ==================  ===============================================
 
-The clock and the voltage are shared by the pair, and the leader's handshakes
-may have changed them before its reset. A follower parked at that time goes
-back to its old point. The system must therefore restore the clock and the
-voltage of the point that the change started from before it resets the leader
-alone in step 6. In every case, firmware initializes the reset instance with
-the point whose clock runs at the time, and a reset follower joins the next
-change that starts after it has seen ``peer_req`` low.
+The clock and the voltage are shared by the pair. From the leader's first PMIC
+or clock request until it sends go or abort, only a reset of both instances
+together is allowed, because a follower cannot tell which handshakes had
+completed. The tables of the two instances must hold the same values. After a
+reset of one instance, the clock that runs at the time stands for the boot
+clock of section 1.2, and firmware initializes the reset instance with the
+point of that clock. It initializes a reset follower only once the leader
+shows no change in progress (STATE.CHANGE_BUSY low), and the follower then
+joins the next change that starts.
