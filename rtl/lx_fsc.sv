@@ -224,6 +224,7 @@ module lx_fsc
   logic       hs_undo;
   logic [7:0] old_pmic;
   logic [7:0] old_clk;
+  logic       hs_clk_allow;
   logic       hs_ack;
   logic       hs_nack;
   logic       hs_expire;
@@ -260,6 +261,8 @@ module lx_fsc
       .tab_tck_i       (seq.tab.tck_ps),
       .tab_pmic_i      (seq.tab.pmic_code),
       .tab_clk_i       (seq.tab.clk_sel),
+      .tab_ckelck_i    (seq.tab.t_ckelck),
+      .tab_ckckeh_i    (seq.tab.t_ckckeh),
       .pre_count_i     (pre_count),
       .sw_count_i      (sw_count),
       .acked_i         (acked),
@@ -274,6 +277,7 @@ module lx_fsc
       .hs_undo_o       (hs_undo),
       .old_pmic_o      (old_pmic),
       .old_clk_o       (old_clk),
+      .clk_allow_o     (hs_clk_allow),
       .hs_ack_i        (hs_ack),
       .hs_nack_i       (hs_nack),
       .hs_expire_i     (hs_expire),
@@ -324,6 +328,7 @@ module lx_fsc
       .new_clk_i  (seq.tab.clk_sel),
       .old_pmic_i (old_pmic),
       .old_clk_i  (old_clk),
+      .clk_allow_i(hs_clk_allow),
       .timeout_i  (cfg.gcfg.to_handshake),
       .ack_o      (hs_ack),
       .nack_o     (hs_nack),

@@ -42,6 +42,8 @@ module lx_fsc_chg
     input logic    [ TCK_PS_W-1:0] tab_tck_i,
     input logic    [          7:0] tab_pmic_i,
     input logic    [          7:0] tab_clk_i,
+    input logic    [    TIM_W-1:0] tab_ckelck_i,
+    input logic    [    TIM_W-1:0] tab_ckckeh_i,
     input logic    [PRE_CNT_W-1:0] pre_count_i,
     input logic    [ SW_CNT_W-1:0] sw_count_i,
 
@@ -60,6 +62,7 @@ module lx_fsc_chg
     output logic       hs_undo_o,
     output logic [7:0] old_pmic_o,
     output logic [7:0] old_clk_o,
+    output logic       clk_allow_o,
     input  logic       hs_ack_i,
     input  logic       hs_nack_i,
     input  logic       hs_expire_i,
@@ -139,6 +142,29 @@ module lx_fsc_chg
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Clock waits
+  // ---------------------------------------------------------------------------
+  localparam int WAIT_W = TIM_W + 2;
+  localparam logic [WAIT_W-1:0] CMD_TO_PHY = WAIT_W'(2'd2);
+  localparam logic [WAIT_W-1:0] SETTLE_LAG = WAIT_W'(3'd4);
+  localparam logic [WAIT_W-1:0] PARK_TO_PDE = WAIT_W'(2'd2);
+
+  // The bank unit may place a PDE in any slot, so slot 3 is taken
+  function automatic logic [WAIT_W-1:0] after_slot3(logic [TIM_W-1:0] ck);
+    return (WAIT_W'(ck) + WAIT_W'(3'd6)) >> 2;
+  endfunction
+
+  function automatic logic [WAIT_W-1:0] whole_cycles(logic [TIM_W-1:0] ck);
+    return (WAIT_W'(ck) + WAIT_W'(2'd3)) >> 2;
+  endfunction
+
+  // The synchronizer, the timer load and the output register already cover
+  // SETTLE_LAG cycles of T_CKCKEH
+  function automatic logic [WAIT_W-1:0] settle_cycles(logic [TIM_W-1:0] ck);
+    return (whole_cycles(ck) > SETTLE_LAG) ? whole_cycles(ck) - SETTLE_LAG : '0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
   chg_state_e                      state;
@@ -161,6 +187,11 @@ module lx_fsc_chg
   logic            [ TCK_PS_W-1:0] old_tck;
   logic            [          7:0] old_pmic;
   logic            [          7:0] old_clk;
+  logic            [    TIM_W-1:0] old_ckelck;
+  logic            [    TIM_W-1:0] old_ckckeh;
+  logic            [   WAIT_W-1:0] pde_count;
+  logic            [   WAIT_W-1:0] park_count;
+  logic            [   WAIT_W-1:0] settle_timer;
   logic                            speed_up;
   logic                            fsp_op;
   logic                            fsp_wr;
@@ -201,6 +232,13 @@ module lx_fsc_chg
   logic                            undoing;
   logic                            undo_step;
   logic                            staged;
+  logic            [    TIM_W-1:0] ckelck;
+  logic            [    TIM_W-1:0] ckckeh;
+  logic                            own_pde_met;
+  logic                            peer_pde_met;
+  logic                            clock_stable;
+  logic                            clock_ready;
+  logic                            clock_acked;
 
   assign is_leader = role_i == ROLE_LEADER;
   assign is_follower = role_i == ROLE_FOLLOWER;
@@ -233,6 +271,21 @@ module lx_fsc_chg
   assign hs_run_o = ((state == S_HS) && !same_point) || (undoing && (hs_done != '0));
   assign hs_undo_o = undoing;
 
+  // T_CKELCK is that of the clock before the request and T_CKCKEH that of the
+  // clock after the acknowledge. A request rises the cycle after its start,
+  // and the follower's PDE is taken as slot 3 of the cycle before its park.
+  assign ckelck = undoing ? tab_ckelck_i : old_ckelck;
+  assign ckckeh = undoing ? old_ckckeh : tab_ckckeh_i;
+  assign own_pde_met = pde_count >= after_slot3(ckelck) + CMD_TO_PHY - 1'b1;
+  assign peer_pde_met = !is_leader || (park_count + PARK_TO_PDE >= after_slot3(ckelck));
+  assign clock_stable = settle_timer == '0;
+  assign clock_acked = (hs_ack_i || hs_late_ack_i) && !hs_pmic_o &&
+      ((state == S_HS) || (state == S_ABT_LATE) || undoing);
+
+  // A go decided in the cycle of the synchronized acknowledge leaves three
+  // cycles after the raw one, which covers T_CKCKEH up to 12 CK
+  assign clock_ready = clock_stable && !(clock_acked && (whole_cycles(ckckeh) >= SETTLE_LAG));
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -251,6 +304,8 @@ module lx_fsc_chg
   logic                          wait_arm;
   logic            [TIMER_W-1:0] wait_value;
   logic                          peer_load;
+  logic                          park_seen;
+  logic                          park_left;
   logic                          hs_mark;
   logic                          hs_next;
   logic                          hs_unmark;
@@ -280,6 +335,8 @@ module lx_fsc_chg
     wait_arm      = 1'b0;
     wait_value    = '0;
     peer_load     = 1'b0;
+    park_seen     = 1'b0;
+    park_left     = 1'b0;
     hs_mark       = 1'b0;
     hs_next       = 1'b0;
     hs_unmark     = 1'b0;
@@ -382,7 +439,6 @@ module lx_fsc_chg
         if (acked_i) begin
           state_d    = (is_leader || is_follower) ? S_PARK : S_HS;
           pd_entered = 1'b1;
-          peer_load  = 1'b1;
         end
         if (acked_i && follow_abort) begin
           state_d     = S_ABT_UNDO;
@@ -391,8 +447,10 @@ module lx_fsc_chg
         end
       end
 
-      // A parked follower waits for the leader without a timeout of its own
+      // A parked follower waits for the leader without a timeout of its own.
+      // The leader's park wait counts from the cycle its PDE reaches the PHY.
       S_PARK: begin
+        peer_load = pde_count == CMD_TO_PHY - 1'b1;
         if (is_follower) begin
           if (follow_fatal) begin
             state_d     = S_FATAL;
@@ -404,9 +462,11 @@ module lx_fsc_chg
             state_d     = S_ABT_UNDO;
             abort       = 1'b1;
             abort_cause = CAUSE_PEER_ABORT;
+            park_left   = !peer_req_i;
           end
         end else if (leader_park) begin
-          state_d = S_HS;
+          state_d   = S_HS;
+          park_seen = 1'b1;
         end else if (peer_expired) begin
           state_d     = S_ABT_UNDO;
           abort       = 1'b1;
@@ -414,14 +474,17 @@ module lx_fsc_chg
         end
       end
 
-      // Go is the commit point
+      // Go is the commit point. It waits for T_CKCKEH after the clock
+      // acknowledge, and the last step keeps its request marked as started.
       S_HS: begin
-        if (same_point || (hs_ack_i && hs_step)) begin
-          state_d    = S_LOAD;
-          hs_mark    = !same_point;
-          go         = 1'b1;
-          load_start = 1'b1;
-          peer_load  = 1'b1;
+        if (same_point || (hs_done == 2'b11) || (hs_ack_i && hs_step)) begin
+          hs_mark = hs_ack_i;
+          if (clock_ready) begin
+            state_d    = S_LOAD;
+            go         = 1'b1;
+            load_start = 1'b1;
+            peer_load  = 1'b1;
+          end
         end else if (hs_ack_i) begin
           hs_mark = 1'b1;
           hs_next = 1'b1;
@@ -507,8 +570,10 @@ module lx_fsc_chg
 
       S_ABT_UNDO: begin
         if (hs_done == '0) begin
-          state_d    = exit_route(in_pd, in_sr, staged);
-          send_abort = is_leader;
+          if (clock_stable) begin
+            state_d    = exit_route(in_pd, in_sr, staged);
+            send_abort = is_leader;
+          end
         end else if (hs_ack_i) begin
           hs_unmark = 1'b1;
         end else if (hs_nack_i || hs_expire_i) begin
@@ -599,6 +664,11 @@ module lx_fsc_chg
       old_tck        <= '0;
       old_pmic       <= '0;
       old_clk        <= '0;
+      old_ckelck     <= '0;
+      old_ckckeh     <= '0;
+      pde_count      <= '0;
+      park_count     <= '0;
+      settle_timer   <= '0;
       speed_up       <= 1'b0;
       fsp_op         <= 1'b0;
       fsp_wr         <= 1'b0;
@@ -637,6 +707,20 @@ module lx_fsc_chg
       end else if (peer_timer != '0) begin
         peer_timer <= peer_timer - 1'b1;
       end
+      if (start) peer_armed <= 1'b0;
+
+      // Clock waits. The two counts stop once their top bit is set.
+      if (start) begin
+        old_ckelck <= tab_ckelck_i;
+        old_ckckeh <= tab_ckckeh_i;
+      end
+      if (pd_entered) pde_count <= WAIT_W'(1);
+      else if (!pde_count[WAIT_W-1]) pde_count <= pde_count + 1'b1;
+      if (park_seen) park_count <= WAIT_W'(1);
+      else if (!park_count[WAIT_W-1]) park_count <= park_count + 1'b1;
+      if (clock_acked) settle_timer <= settle_cycles(ckckeh);
+      else if (park_left) settle_timer <= settle_cycles(old_ckckeh);
+      else if (!clock_stable) settle_timer <= settle_timer - 1'b1;
 
       // Initialization sets the boot point and set point 0
       if (init_start_i) begin
@@ -671,8 +755,8 @@ module lx_fsc_chg
       if (pd_entered) in_pd <= 1'b1;
       if (pd_left) in_pd <= 1'b0;
 
-      // Peer port
-      park <= is_follower && (state_d == S_PARK);
+      // Peer port. Park rises the cycle after the PDE reaches the PHY or later.
+      park <= is_follower && (state == S_PARK) && (state_d == S_PARK) && (pde_count >= CMD_TO_PHY);
       done <= is_follower && (state_d == S_FOLLOW_DONE);
       if (go && is_leader) peer_cmd <= PEER_GO;
       if (send_abort) peer_cmd <= PEER_ABORT;
@@ -755,6 +839,7 @@ module lx_fsc_chg
   assign hs_next_o = hs_next || hs_unmark || (state_d != state);
   assign old_pmic_o = old_pmic;
   assign old_clk_o = old_clk;
+  assign clk_allow_o = own_pde_met && peer_pde_met && clock_stable;
 
   assign peer_req_o = peer_req;
   assign peer_point_o = is_leader ? target : '0;

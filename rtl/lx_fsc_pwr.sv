@@ -19,6 +19,7 @@ module lx_fsc_pwr
     input  logic [        7:0] new_clk_i,
     input  logic [        7:0] old_pmic_i,
     input  logic [        7:0] old_clk_i,
+    input  logic               clk_allow_i,
     input  logic [TIMER_W-1:0] timeout_i,
     output logic               ack_o,
     output logic               nack_o,
@@ -54,8 +55,8 @@ module lx_fsc_pwr
   logic clkc_late_ack;
   logic clkc_late_none;
 
-  // One request per step
-  assign start = run_i && !started && (pmic_i ? pmic_ready : clkc_ready);
+  // One request per step. A clock request also waits for the DRAM's CKE gaps.
+  assign start = run_i && !started && (pmic_i ? pmic_ready : (clkc_ready && clk_allow_i));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

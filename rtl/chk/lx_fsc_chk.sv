@@ -21,6 +21,7 @@ module lx_fsc_chk
     input logic       pmic_expired,
     input logic       clkc_req_o,
     input logic [7:0] clkc_sel_o,
+    input logic       clkc_ack_i,
     input logic       clkc_ack,
     input logic       clkc_nack,
     input logic       clkc_expired,
@@ -66,6 +67,11 @@ module lx_fsc_chk
     input logic       same_point,
     input logic       in_sr,
     input logic       drain_step,
+    input logic       hs_undo,
+
+    // Table view
+    input logic [TIM_W-1:0] tab_ckelck,
+    input logic [TIM_W-1:0] tab_ckckeh,
 
     // Active timing set
     input logic [TIM_W-1:0] t_rfc_ab,
@@ -305,6 +311,155 @@ module lx_fsc_chk
   else $error("park reported outside self-refresh");
 
   // ---------------------------------------------------------------------------
+  // Clock waits
+  // ---------------------------------------------------------------------------
+  // A sequence command reaches the PHY two cycles after its acknowledge, in a
+  // slot the bank unit picks, so every PDE is taken as issued in slot 3
+  localparam int WAIT_W = TIM_W + 2;
+  localparam logic [WAIT_W-1:0] CMD_TO_PHY = WAIT_W'(2'd2);
+
+  logic                      busy_q;
+  logic                      chg_start;
+  logic         [ TIM_W-1:0] tab_ckelck_q;
+  logic         [ TIM_W-1:0] tab_ckckeh_q;
+  logic         [ TIM_W-1:0] old_ckelck;
+  logic         [ TIM_W-1:0] old_ckckeh;
+  logic                      pde_ack;
+  logic                      pdx_ack;
+  logic                      pde_issued;
+  logic         [WAIT_W-1:0] pde_age;
+  logic                      park_now;
+  logic                      park_first;
+  logic                      park_seen;
+  logic         [WAIT_W-1:0] park_age;
+  logic                      clkc_req_q;
+  logic                      clkc_rise;
+  logic                      clkc_ack_i_q;
+  logic                      clkc_ack_first;
+  logic         [ TIM_W-1:0] ckelck;
+  logic         [WAIT_W-1:0] ckelck_cycles;
+  logic         [WAIT_W-1:0] ckckeh_cycles;
+  logic                      parked;
+  logic                      peer_req_q;
+  logic                      park_fall;
+  logic         [WAIT_W-1:0] fall_cycles;
+  logic         [WAIT_W-1:0] settle_left;
+  lx_peer_cmd_e              peer_cmd_q;
+  logic                      go_rise;
+  logic                      abort_rise;
+
+  assign chg_start = chg_busy && !busy_q;
+  assign pde_ack = cmd_req && cmd_ack && (cmd == CMD_PDE) && chg_busy;
+  assign pdx_ack = cmd_req && cmd_ack && (cmd == CMD_PDX) && chg_busy;
+  assign park_now = is_leader && chg_busy && peer_req_o && peer_park_i && (peer_tag_i == peer_tag_o);
+  assign park_first = park_now && !park_seen;
+  assign clkc_rise = clkc_req_o && !clkc_req_q;
+  assign clkc_ack_first = clkc_ack_i && !clkc_ack_i_q && chg_busy && !is_follower;
+  assign go_rise = (peer_cmd_o == PEER_GO) && (peer_cmd_q != PEER_GO);
+  assign abort_rise = (peer_cmd_o == PEER_ABORT) && (peer_cmd_q != PEER_ABORT);
+  assign park_fall = is_follower && parked && !peer_req_i && peer_req_q;
+
+  // T_CKELCK of the clock before the request, from slot 3, in whole cycles
+  assign ckelck = hs_undo ? tab_ckelck : old_ckelck;
+  assign ckelck_cycles = (WAIT_W'(ckelck) + WAIT_W'(3'd6)) >> 2;
+
+  // T_CKCKEH of the clock after the acknowledge, and of a follower's own point
+  assign ckckeh_cycles = (WAIT_W'(hs_undo ? old_ckckeh : tab_ckckeh) + WAIT_W'(2'd3)) >> 2;
+  assign fall_cycles = (WAIT_W'(old_ckckeh) + WAIT_W'(2'd3)) >> 2;
+
+  always_ff @(posedge clk) begin
+    busy_q       <= chg_busy;
+    tab_ckelck_q <= tab_ckelck;
+    tab_ckckeh_q <= tab_ckckeh;
+    clkc_req_q   <= clkc_req_o;
+    clkc_ack_i_q <= clkc_ack_i;
+    peer_req_q   <= peer_req_i;
+    peer_cmd_q   <= lx_peer_cmd_e'(peer_cmd_o);
+  end
+
+  // The view shows the old point up to the cycle of the start
+  always_ff @(posedge clk) begin
+    if (chg_start) begin
+      old_ckelck <= tab_ckelck_q;
+      old_ckckeh <= tab_ckckeh_q;
+    end
+  end
+
+  // Cycles since the own PDE and since the first park of the change
+  always_ff @(posedge clk) begin
+    if (!rst_n || chg_start) begin
+      pde_issued <= 1'b0;
+      pde_age    <= '0;
+      park_seen  <= 1'b0;
+      park_age   <= '0;
+    end else begin
+      if (pde_ack) begin
+        pde_issued <= 1'b1;
+        pde_age    <= WAIT_W'(1'b1);
+      end else if (!pde_age[WAIT_W-1]) begin
+        pde_age <= pde_age + 1'b1;
+      end
+      if (park_first) begin
+        park_seen <= 1'b1;
+        park_age  <= WAIT_W'(1'b1);
+      end else if (!park_age[WAIT_W-1]) begin
+        park_age <= park_age + 1'b1;
+      end
+    end
+  end
+
+  // A follower is parked from its PDE until a command of its tag, a fall of
+  // peer_req or its PDX
+  always_ff @(posedge clk) begin
+    if (!rst_n || chg_start) begin
+      parked <= 1'b0;
+    end else if (is_follower && pde_ack) begin
+      parked <= 1'b1;
+    end else if (pdx_ack || !peer_req_i ||
+                 ((peer_cmd_i != PEER_NONE) && (peer_tag_i == peer_tag_o))) begin
+      parked <= 1'b0;
+    end
+  end
+
+  // Cycles left before PDX, go, abort or a clock request are allowed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_left <= '0;
+    end else if (clkc_ack_first) begin
+      settle_left <= (ckckeh_cycles != '0) ? ckckeh_cycles - 1'b1 : '0;
+    end else if (park_fall) begin
+      settle_left <= (fall_cycles != '0) ? fall_cycles - 1'b1 : '0;
+    end else if (settle_left != '0) begin
+      settle_left <= settle_left - 1'b1;
+    end
+  end
+
+  a_clk_after_ckelck :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clkc_rise && !init_busy |-> pde_issued && (pde_age >= ckelck_cycles + CMD_TO_PHY) &&
+      (!is_leader || (park_seen && (park_age + 1'b1 >= ckelck_cycles))))
+  else $error("clock request %0d cycles after the PDE, %0d after the park", pde_age, park_age);
+
+  a_clk_after_ckckeh :
+  assert property (@(posedge clk) disable iff (!rst_n) clkc_rise |-> settle_left == '0)
+  else $error("clock request %0d cycles before T_CKCKEH had passed", settle_left);
+
+  a_peer_after_ckckeh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_leader && (go_rise || abort_rise) |-> settle_left == '0)
+  else $error("go or abort sent %0d cycles before T_CKCKEH had passed", settle_left);
+
+  a_pdx_after_ckckeh :
+  assert property (@(posedge clk) disable iff (!rst_n) pdx_ack |-> settle_left <= CMD_TO_PHY)
+  else $error("PDX reaches the PHY %0d cycles before T_CKCKEH had passed", settle_left - 2);
+
+  a_follower_park_after_pde :
+  assert property (@(posedge clk) disable iff (!rst_n) is_follower && $rose(
+      peer_park_o
+  ) |-> pde_issued && (pde_age > CMD_TO_PHY))
+  else $error("park raised %0d cycles after the PDE acknowledge", pde_age);
+
+  // ---------------------------------------------------------------------------
   // Fatal
   // ---------------------------------------------------------------------------
   a_fatal_holds :
@@ -337,6 +492,7 @@ bind lx_fsc lx_fsc_chk u_lx_fsc_chk (
     .pmic_expired  (u_pwr.u_pmic.expired),
     .clkc_req_o    (clkc_req_o),
     .clkc_sel_o    (clkc_sel_o),
+    .clkc_ack_i    (clkc_ack_i),
     .clkc_ack      (clkc_ack),
     .clkc_nack     (clkc_nack),
     .clkc_expired  (u_pwr.u_clkc.expired),
@@ -374,6 +530,9 @@ bind lx_fsc lx_fsc_chk u_lx_fsc_chk (
     .same_point    (u_chg.same_point),
     .in_sr         (u_chg.in_sr),
     .drain_step    (chg_pm_wake),
+    .hs_undo       (u_chg.undoing),
+    .tab_ckelck    (seq.tab.t_ckelck),
+    .tab_ckckeh    (seq.tab.t_ckckeh),
     .t_rfc_ab      (cfg.timing.t_rfc_ab),
     .t_mrw         (cfg.timing.t_mrw),
     .t_fc          (cfg.timing.t_fc)

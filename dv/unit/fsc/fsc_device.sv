@@ -58,11 +58,25 @@ module fsc_device (
       end
     end
     case (state)
+      // A delay of zero answers at the first edge that sees the request
       DEV_IDLE: begin
         if (req && !ack && !nack) begin
           answer    = (answers.size() != 0) ? answers.pop_front() : ANSWER_ACK;
           wait_left = (delays.size() != 0) ? delays.pop_front() : default_delay;
-          state <= (answer == ANSWER_NONE) ? DEV_SILENT : DEV_WAIT;
+          if (answer == ANSWER_NONE) begin
+            state <= DEV_SILENT;
+          end else if (wait_left == 0) begin
+            intervals++;
+            if (answer == ANSWER_ACK) begin
+              ack   <= 1'b1;
+              value <= code;
+            end else begin
+              nack <= 1'b1;
+            end
+            state <= DEV_ANSWER;
+          end else begin
+            state <= DEV_WAIT;
+          end
         end
       end
 

@@ -222,6 +222,42 @@ module tb_fsc;
       fail("follower drives a device request");
   end
 
+  // Cycles of the commands and handshakes that the clock waits count from.
+  // A sequence command reaches the PHY two cycles after its acknowledge.
+  localparam int CMD_TO_PHY = 2;
+
+  longint       lead_pde        [$];
+  longint       lead_pdx        [$];
+  longint       follow_pde      [$];
+  longint       follow_parks    [$];
+  longint       clock_reqs      [$];
+  longint       clock_acks      [$];
+  longint       peer_cmds       [$];
+  longint       lead_park_cycle;
+  logic         clkc_req_q;
+  logic         clkc_ack_q;
+  logic         f_park_q;
+  logic   [1:0] l_cmd_q;
+
+  function automatic bit seq_issued(logic req, logic ack, lx_cmd_e cmd, lx_cmd_e which);
+    return req && ack && cmd == which;
+  endfunction
+
+  always @(posedge clk) begin
+    clkc_req_q <= clkc_req;
+    clkc_ack_q <= clkc_ack;
+    f_park_q   <= f_park;
+    l_cmd_q    <= l_cmd;
+    if (seq_issued(seq_l.cmd_req, seq_l.cmd_ack, seq_l.cmd, CMD_PDE)) lead_pde.push_back(cycle);
+    if (seq_issued(seq_l.cmd_req, seq_l.cmd_ack, seq_l.cmd, CMD_PDX)) lead_pdx.push_back(cycle);
+    if (seq_issued(seq_f.cmd_req, seq_f.cmd_ack, seq_f.cmd, CMD_PDE)) follow_pde.push_back(cycle);
+    if (f_park && !f_park_q) follow_parks.push_back(cycle);
+    if (clkc_req && !clkc_req_q) clock_reqs.push_back(cycle);
+    if (clkc_ack && !clkc_ack_q) clock_acks.push_back(cycle);
+    if (l_cmd != l_cmd_q && (l_cmd == PEER_GO || l_cmd == PEER_ABORT)) peer_cmds.push_back(cycle);
+    if (l_req && f_park && f_tag == l_tag && lead_park_cycle < 0) lead_park_cycle <= cycle;
+  end
+
   task automatic clear_stamps();
     park_cycle        = -1;
     go_cycle          = -1;
@@ -229,8 +265,16 @@ module tb_fsc;
     follow_load_cycle = -1;
     follow_done_cycle = -1;
     ack_cycle         = -1;
+    lead_park_cycle   = -1;
     events_l          = '0;
     events_f          = '0;
+    lead_pde.delete();
+    lead_pdx.delete();
+    follow_pde.delete();
+    follow_parks.delete();
+    clock_reqs.delete();
+    clock_acks.delete();
+    peer_cmds.delete();
     u_env_l.log.delete();
     u_env_f.log.delete();
     u_pmic.log.delete();
@@ -408,6 +452,86 @@ module tb_fsc;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Clock waits
+  // ---------------------------------------------------------------------------
+  // The bank unit may place a PDE in any slot of its cycle, so slot 3 is taken
+  function automatic longint after_slot3(logic [TIM_W-1:0] ck);
+    return (longint'(ck) + 6) / 4;
+  endfunction
+
+  function automatic longint whole_cycles(logic [TIM_W-1:0] ck);
+    return (longint'(ck) + 3) / 4;
+  endfunction
+
+  // The first clock request is that of the change and the second its undo.
+  // T_CKELCK is of the clock before a request, T_CKCKEH of the clock after
+  // an acknowledge.
+  task automatic check_clock_waits(input string what, input int from, input int target,
+                                   input bit leader);
+    lx_point_t old_t;
+    lx_point_t new_t;
+    old_t = u_env_l.tables[from];
+    new_t = u_env_l.tables[target];
+
+    foreach (clock_reqs[i]) begin
+      logic   [TIM_W-1:0] ckelck;
+      longint             earliest;
+      ckelck = (i == 0) ? old_t.t_ckelck : new_t.t_ckelck;
+      check(lead_pde.size() != 0 && (!leader || lead_park_cycle >= 0), {
+            what, ": clock request before both PDEs"});
+      if (lead_pde.size() != 0) begin
+        earliest = lead_pde[0] + CMD_TO_PHY + after_slot3(ckelck);
+        if (leader && lead_park_cycle - 1 + after_slot3(ckelck) > earliest) begin
+          earliest = lead_park_cycle - 1 + after_slot3(ckelck);
+        end
+        check(
+            clock_reqs[i] >= earliest, $sformatf(
+            "%s: clock request %0d in cycle %0d, allowed from %0d", what, i, clock_reqs[i], earliest
+            ));
+      end
+    end
+
+    foreach (clock_acks[j]) begin
+      logic   [TIM_W-1:0] ckckeh;
+      longint             settle_end;
+      ckckeh     = (j == 0) ? new_t.t_ckckeh : old_t.t_ckckeh;
+      settle_end = clock_acks[j] + whole_cycles(ckckeh);
+      foreach (clock_reqs[i]) begin
+        if (clock_reqs[i] > clock_acks[j]) begin
+          check(clock_reqs[i] >= settle_end, $sformatf(
+                "%s: clock request in cycle %0d, T_CKCKEH runs to %0d",
+                what,
+                clock_reqs[i],
+                settle_end
+                ));
+        end
+      end
+      foreach (peer_cmds[i]) begin
+        if (peer_cmds[i] > clock_acks[j]) begin
+          check(peer_cmds[i] >= settle_end, $sformatf(
+                "%s: go or abort in cycle %0d, T_CKCKEH runs to %0d", what, peer_cmds[i], settle_end
+                ));
+        end
+      end
+      foreach (lead_pdx[i]) begin
+        if (lead_pdx[i] + CMD_TO_PHY > clock_acks[j]) begin
+          check(lead_pdx[i] + CMD_TO_PHY >= settle_end, $sformatf(
+                "%s: PDX in cycle %0d, T_CKCKEH runs to %0d",
+                what,
+                lead_pdx[i] + CMD_TO_PHY,
+                settle_end
+                ));
+        end
+      end
+    end
+
+    foreach (follow_parks[i]) begin
+      check(follow_pde.size() != 0 && follow_parks[i] > follow_pde[0] + CMD_TO_PHY, {
+            what, ": park before the cycle after the follower's PDE"});
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Stimulus
   // ---------------------------------------------------------------------------
   task automatic cycles(input int count);
@@ -428,9 +552,14 @@ module tb_fsc;
     end
   endtask
 
-  function automatic int answer_delay(answer_e answer);
+  // A clock_delay of zero or more replaces the clock controller's random delay
+  int clock_delay = -1;
+
+  function automatic int answer_delay(answer_e answer, bit pmic = 1'b1);
     // A late ack is committed in the last cycle the request is seen
-    return (answer == ANSWER_LATE) ? TO_HS : $urandom_range(2, 12);
+    if (answer == ANSWER_LATE) return TO_HS;
+    if (!pmic && clock_delay >= 0) return clock_delay;
+    return $urandom_range(2, 12);
   endfunction
 
   task automatic request(input int target, output logic [5:0] status);
@@ -641,7 +770,9 @@ module tb_fsc;
     if (cause != CAUSE_DRAIN_TIMEOUT && cause != CAUSE_PEER_TIMEOUT) begin
       plan_handshakes(expected_pmic, expected_clkc, dev_pmic, dev_answer, from, target, answers);
     end
-    foreach (dev_pmic[i]) program_device(dev_pmic[i], dev_answer[i], answer_delay(dev_answer[i]));
+    foreach (dev_pmic[i]) begin
+      program_device(dev_pmic[i], dev_answer[i], answer_delay(dev_answer[i], dev_pmic[i]));
+    end
     if (mr_mode == MR_BEFORE) expected_l.push_back("MRR 08");
     expect_change(expected_l, model_l, u_env_l.tables[target], target, end_l);
     if (leader) expect_change(expected_f, model_f, u_env_f.tables[target], target, end_f);
@@ -726,6 +857,7 @@ module tb_fsc;
       check(seq_f.cur_point == 2'(model_f.point) && seq_f.fsp_op == model_f.op, {
             what, ": follower state"});
     end
+    check_clock_waits(what, from, target, leader);
     check(u_env_l.errors == 0 && u_env_f.errors == 0 && u_pmic.errors == 0 && u_clkc.errors == 0, {
           what, ": model error"});
     u_env_l.errors = 0;
@@ -900,6 +1032,24 @@ module tb_fsc;
              from, target, overhead, ignored_l.size() - 6, device_cycles);
     check(status[1:0] == DVFS_DONE, "overhead change failed");
     check(overhead <= OVERHEAD_LIMIT, $sformatf("overhead %0d cycles", overhead));
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Clock waits in the tables
+  // ---------------------------------------------------------------------------
+  // Taking the wrong table shortens the waits of the speed-up 3 to 1 and of
+  // the undo in the slow-down 1 to 3. Point 0 has long waits for the leader
+  // reset with the follower parked.
+  localparam int CKELCK_CK[NUM_POINTS] = '{120, 40, 70, 130};
+  localparam int CKCKEH_CK[NUM_POINTS] = '{100, 80, 30, 12};
+
+  task automatic set_clock_waits(input bit enable);
+    for (int p = 0; p < NUM_POINTS; p++) begin
+      u_env_l.tables[p].t_ckelck = enable ? TIM_W'(CKELCK_CK[p]) : '0;
+      u_env_l.tables[p].t_ckckeh = enable ? TIM_W'(CKCKEH_CK[p]) : '0;
+      u_env_f.tables[p].t_ckelck = u_env_l.tables[p].t_ckelck;
+      u_env_f.tables[p].t_ckckeh = u_env_l.tables[p].t_ckckeh;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1153,6 +1303,24 @@ module tb_fsc;
       run_change("change after reset", 1, ok, END_DONE, END_DONE, DVFS_DONE, CAUSE_NONE);
     end
 
+    // Clock waits with a clock controller that answers at the first edge. The
+    // follower drains longer, so the leader counts T_CKELCK from its park.
+    set_clock_waits(1'b1);
+    clock_delay            = 0;
+    u_env_l.drain_cycles   = 0;
+    u_env_f.drain_cycles   = 40;
+    u_env_l.catchup_cycles = 2;
+    u_env_f.catchup_cycles = 2;
+    run_change("clock waits, to point 3", 3, ok, END_DONE, END_DONE, DVFS_DONE, CAUSE_NONE);
+    run_change("fast clock speed-up 3 to 1", 1, ok, END_DONE, END_DONE, DVFS_DONE, CAUSE_NONE);
+    run_change("fast clock abort after the clock change 1 to 3", 3,
+               '{ANSWER_ACK, ANSWER_NACK, ANSWER_ACK, ANSWER_ACK}, END_PARKED_ABORT,
+               END_PARKED_ABORT, DVFS_ABORTED, CAUSE_PMIC_NACK);
+    run_change("fast clock slow-down 1 to 3", 3, ok, END_DONE, END_DONE, DVFS_DONE, CAUSE_NONE);
+    u_env_f.drain_cycles = 0;
+    clock_delay          = -1;
+    set_clock_waits(1'b0);
+
     // Fatal: the clock is nacked on a speed-up and the PMIC undo is nacked
     run_change("fatal undo", 0, '{ANSWER_ACK, ANSWER_NACK, ANSWER_NACK, ANSWER_ACK}, END_FATAL,
                END_FATAL, DVFS_ABORTED, CAUSE_FATAL);
@@ -1181,6 +1349,18 @@ module tb_fsc;
     run_change("standalone speed-up", 0, ok, END_DONE, END_DONE, DVFS_DONE, CAUSE_NONE);
     run_change("standalone PMIC nack", 1, '{ANSWER_ACK, ANSWER_NACK, ANSWER_ACK, ANSWER_ACK},
                END_PARKED_ABORT, END_PARKED_ABORT, DVFS_ABORTED, CAUSE_PMIC_NACK);
+
+    // Standalone clock waits with a clock controller that answers at once
+    set_clock_waits(1'b1);
+    clock_delay = 0;
+    run_change("standalone fast clock slow-down 0 to 3", 3, ok, END_DONE, END_DONE, DVFS_DONE,
+               CAUSE_NONE);
+    run_change("standalone fast clock speed-up 3 to 1", 1, ok, END_DONE, END_DONE, DVFS_DONE,
+               CAUSE_NONE);
+    run_change("standalone abort after the clock change 1 to 3", 3,
+               '{ANSWER_ACK, ANSWER_NACK, ANSWER_ACK, ANSWER_ACK}, END_PARKED_ABORT,
+               END_PARKED_ABORT, DVFS_ABORTED, CAUSE_PMIC_NACK);
+    clock_delay = -1;
 
     cycles(10);
     report();
