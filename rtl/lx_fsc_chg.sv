@@ -192,6 +192,9 @@ module lx_fsc_chg
   logic            [   WAIT_W-1:0] pde_count;
   logic            [   WAIT_W-1:0] park_count;
   logic            [   WAIT_W-1:0] settle_timer;
+  logic                            low_seen;
+  logic                            done_seen;
+  logic                            done_missed_q;
   logic                            speed_up;
   logic                            fsp_op;
   logic                            fsp_wr;
@@ -229,6 +232,8 @@ module lx_fsc_chg
   logic                            follow_abort;
   logic                            leader_park;
   logic                            leader_done;
+  logic                            done_ok;
+  logic                            done_missed;
   logic                            undoing;
   logic                            undo_step;
   logic                            staged;
@@ -251,14 +256,21 @@ module lx_fsc_chg
   assign pre_more = index_next < pre_count_i;
   assign sw_more = index_next < PRE_CNT_W'(sw_count_i);
 
+  // A follower joins a change only after a low sample of peer_req since its
+  // last start or reset
+  assign follow_new = is_follower && low_seen && !fatal && peer_req_i && (peer_cmd_i == PEER_NONE);
+
   // Park and done count only with the tag of the change in progress
-  assign follow_new = is_follower && peer_req_i && (peer_tag_i != tag) && (peer_cmd_i == PEER_NONE);
   assign follow_go = peer_req_i && (peer_tag_i == tag) && (peer_cmd_i == PEER_GO);
   assign follow_fatal = peer_req_i && (peer_tag_i == tag) && (peer_cmd_i == PEER_FATAL);
   assign follow_abort = is_follower &&
       (!peer_req_i || (peer_tag_i != tag) || (peer_cmd_i == PEER_ABORT));
   assign leader_park = peer_park_i && (peer_tag_i == tag);
   assign leader_done = peer_done_i && (peer_tag_i == tag);
+
+  // Once TO_PEER has run out after go without a done, a later done is ignored
+  assign done_ok = done_seen || leader_done;
+  assign done_missed = done_missed_q || (peer_expired && !done_ok);
 
   // Pre-staging moves the write select to the inactive set
   assign staged = fsp_wr != fsp_op;
@@ -550,9 +562,9 @@ module lx_fsc_chg
         end
       end
 
-      // A late done still completes the change
+      // A missing done still completes the change, which committed at go
       S_DONE: begin
-        if (leader_done) begin
+        if (done_missed || done_ok) begin
           state_d = S_IDLE;
           finish  = 1'b1;
         end
@@ -669,6 +681,9 @@ module lx_fsc_chg
       pde_count      <= '0;
       park_count     <= '0;
       settle_timer   <= '0;
+      low_seen       <= 1'b0;
+      done_seen      <= 1'b0;
+      done_missed_q  <= 1'b0;
       speed_up       <= 1'b0;
       fsp_op         <= 1'b0;
       fsp_wr         <= 1'b0;
@@ -722,6 +737,19 @@ module lx_fsc_chg
       else if (park_left) settle_timer <= settle_cycles(old_ckckeh);
       else if (!clock_stable) settle_timer <= settle_timer - 1'b1;
 
+      // Done of the change since go
+      if (go) begin
+        done_seen     <= 1'b0;
+        done_missed_q <= 1'b0;
+      end else begin
+        if (leader_done && !done_missed) done_seen <= 1'b1;
+        if (done_missed) done_missed_q <= 1'b1;
+      end
+
+      // Low samples of peer_req since the last start
+      if (start) low_seen <= 1'b0;
+      else if (init_done_i && !peer_req_i) low_seen <= 1'b1;
+
       // Initialization sets the boot point and set point 0
       if (init_start_i) begin
         fsp_op <= 1'b0;
@@ -757,7 +785,7 @@ module lx_fsc_chg
 
       // Peer port. Park rises the cycle after the PDE reaches the PHY or later.
       park <= is_follower && (state == S_PARK) && (state_d == S_PARK) && (pde_count >= CMD_TO_PHY);
-      done <= is_follower && (state_d == S_FOLLOW_DONE);
+      done <= is_follower && (state_d == S_FOLLOW_DONE) && peer_req_i && (peer_tag_i == tag);
       if (go && is_leader) peer_cmd <= PEER_GO;
       if (send_abort) peer_cmd <= PEER_ABORT;
 
@@ -877,7 +905,7 @@ module lx_fsc_chg
     evt_o.drain_timeout = abort && (abort_cause == CAUSE_DRAIN_TIMEOUT);
     evt_o.peer_timeout  = abort && (abort_cause == CAUSE_PEER_TIMEOUT);
     evt_o.fatal         = enter_fatal;
-    evt_o.done_late     = (state == S_DONE) && leader_done && peer_expired;
+    evt_o.done_late     = (state == S_DONE) && done_missed;
   end
 
 endmodule

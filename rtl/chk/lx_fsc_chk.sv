@@ -4,7 +4,9 @@
 
 module lx_fsc_chk
   import lx_pkg::*;
-(
+#(
+    parameter int TIMER_W = 20
+) (
     input logic clk,
     input logic unit_rst_n,
 
@@ -51,10 +53,13 @@ module lx_fsc_chk
     input logic                    cmd_ack,
     input logic                    load_req,
     input logic                    init_busy,
+    input logic                    init_done,
     input logic                    chg_busy,
     input logic                    fatal,
     input logic                    dram_reset_n_o,
     input logic                    evt_chg_done,
+    input logic                    evt_chg_abort,
+    input logic                    evt_done_late,
 
     // Set-point descriptor
     input logic [MR_W-1:0] sp_addr,
@@ -69,9 +74,10 @@ module lx_fsc_chk
     input logic       drain_step,
     input logic       hs_undo,
 
-    // Table view
-    input logic [TIM_W-1:0] tab_ckelck,
-    input logic [TIM_W-1:0] tab_ckckeh,
+    // Table view and peer timeout
+    input logic [  TIM_W-1:0] tab_ckelck,
+    input logic [  TIM_W-1:0] tab_ckckeh,
+    input logic [TIMER_W-1:0] to_peer,
 
     // Active timing set
     input logic [TIM_W-1:0] t_rfc_ab,
@@ -288,23 +294,13 @@ module lx_fsc_chk
   ) |-> peer_park_i && (peer_tag_i == peer_tag_o))
   else $error("go sent without a park of the current tag");
 
-  a_leader_done_on_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) is_leader && evt_chg_done |-> $past(
-      peer_done_i && (peer_tag_i == peer_tag_o)
-  ))
-  else $error("change completed without a done of the current tag");
-
-  a_follower_new_tag :
+  a_follower_tag :
   assert property (@(posedge clk) disable iff (!rst_n) is_follower && $rose(
       chg_busy
-  ) |-> (peer_tag_o == $past(
+  ) |-> peer_tag_o == $past(
       peer_tag_i
-  )) && ($past(
-      peer_tag_o
-  ) != $past(
-      peer_tag_i
-  )))
-  else $error("follower started a change on a stale tag");
+  ))
+  else $error("follower does not echo the tag of the change it started");
 
   a_follower_park_state :
   assert property (@(posedge clk) disable iff (!rst_n) peer_park_o |-> in_sr && is_follower)
@@ -453,11 +449,100 @@ module lx_fsc_chk
   assert property (@(posedge clk) disable iff (!rst_n) pdx_ack |-> settle_left <= CMD_TO_PHY)
   else $error("PDX reaches the PHY %0d cycles before T_CKCKEH had passed", settle_left - 2);
 
+  // ---------------------------------------------------------------------------
+  // Done wait
+  // ---------------------------------------------------------------------------
+  logic [TIMER_W-1:0] to_peer_q;
+  logic [TIMER_W-1:0] go_to_peer;
+  logic               go_waiting;
+  logic [TIMER_W-1:0] go_age;
+  logic [TIMER_W-1:0] go_age_now;
+  logic               done_now;
+  logic               done_in_time;
+  logic               done_in_time_now;
+
+  assign go_age_now = go_rise ? '0 : go_age;
+  assign done_now = peer_done_i && (peer_tag_i == peer_tag_o);
+  assign done_in_time_now = (done_in_time && !go_rise) ||
+      (done_now && ((go_to_peer == '0) || (go_age_now <= go_to_peer)));
+
+  always_ff @(posedge clk) begin
+    to_peer_q <= to_peer;
+    if (!rst_n) begin
+      go_waiting   <= 1'b0;
+      go_to_peer   <= '0;
+      go_age       <= '0;
+      done_in_time <= 1'b0;
+    end else begin
+      if (go_rise) begin
+        go_waiting <= 1'b1;
+        go_to_peer <= to_peer_q;
+      end else if (!chg_busy) begin
+        go_waiting <= 1'b0;
+      end
+      if (go_age_now != '1) go_age <= go_age_now + 1'b1;
+      done_in_time <= done_in_time_now;
+    end
+  end
+
+  // The go that the change was loaded with sets go_to_peer, so a done counts
+  // in the cycle of go and up to TO_PEER cycles after it
+  a_done_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_leader && go_waiting && chg_busy && !adm_stop && (go_to_peer != '0) &&
+      (go_age_now >= go_to_peer) |=> !chg_busy)
+  else $error("leader still waits for done %0d cycles after go", go_age);
+
+  a_done_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_leader && evt_chg_done |-> evt_done_late == !$past(
+      done_in_time_now
+  ))
+  else $error("DONE_LATE %0d does not match the done seen since go", evt_done_late);
+
+  // ---------------------------------------------------------------------------
+  // Follower start, park and done
+  // ---------------------------------------------------------------------------
+  logic low_seen;
+  logic committed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_seen  <= 1'b0;
+      committed <= 1'b0;
+    end else begin
+      low_seen <= (low_seen && !chg_start) || (init_done && !peer_req_i);
+      if (chg_start) committed <= 1'b0;
+      else if (load_req && !init_busy) committed <= 1'b1;
+    end
+  end
+
+  a_follower_start :
+  assert property (@(posedge clk) disable iff (!rst_n) is_follower && chg_start |-> $past(
+      low_seen && init_done && !fatal && peer_req_i && (peer_cmd_i == PEER_NONE)
+  ))
+  else $error("follower started without a low sample of peer_req since its last start");
+
+  a_follower_start_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_follower && chg_start |-> !peer_park_o && !peer_done_o)
+  else $error("park or done still high in the cycle after a start");
+
   a_follower_park_after_pde :
   assert property (@(posedge clk) disable iff (!rst_n) is_follower && $rose(
       peer_park_o
   ) |-> pde_issued && (pde_age > CMD_TO_PHY))
   else $error("park raised %0d cycles after the PDE acknowledge", pde_age);
+
+  a_follower_done_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) peer_done_o |-> $past(
+      peer_req_i && (peer_tag_i == peer_tag_o)
+  ))
+  else $error("done high without peer_req of the follower's tag");
+
+  a_follower_commits :
+  assert property (@(posedge clk) disable iff (!rst_n) is_follower && committed |-> !evt_chg_abort)
+  else $error("follower aborted after go");
 
   // ---------------------------------------------------------------------------
   // Fatal
@@ -478,7 +563,9 @@ module lx_fsc_chk
 
 endmodule
 
-bind lx_fsc lx_fsc_chk u_lx_fsc_chk (
+bind lx_fsc lx_fsc_chk #(
+    .TIMER_W(TIMER_W)
+) u_lx_fsc_chk (
     .clk           (clk),
     .unit_rst_n    (rst_n),
     .role_i        (role_i),
@@ -518,10 +605,13 @@ bind lx_fsc lx_fsc_chk u_lx_fsc_chk (
     .cmd_ack       (seq.cmd_ack),
     .load_req      (seq.load_req),
     .init_busy     (seq.init_busy),
+    .init_done     (seq.init_done),
     .chg_busy      (seq.chg_busy),
     .fatal         (seq.fatal),
     .dram_reset_n_o(dram_reset_n_o),
     .evt_chg_done  (evt_o.chg_done),
+    .evt_chg_abort (evt_o.chg_abort),
+    .evt_done_late (evt_o.done_late),
     .sp_addr       (cfg.gcfg.sp_addr),
     .sp_wr_bit     (cfg.gcfg.sp_wr_bit),
     .sp_op_bit     (cfg.gcfg.sp_op_bit),
@@ -533,6 +623,7 @@ bind lx_fsc lx_fsc_chk u_lx_fsc_chk (
     .hs_undo       (u_chg.undoing),
     .tab_ckelck    (seq.tab.t_ckelck),
     .tab_ckckeh    (seq.tab.t_ckckeh),
+    .to_peer       (cfg.gcfg.to_peer),
     .t_rfc_ab      (cfg.timing.t_rfc_ab),
     .t_mrw         (cfg.timing.t_mrw),
     .t_fc          (cfg.timing.t_fc)

@@ -43,11 +43,20 @@ module tb_fsc;
 
   logic clk;
   logic rst_n;
+  logic rst_l_n;
+  logic rst_f_n;
   int   passed;
   int   failed;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // Each instance can also be reset on its own
+  logic reset_l_only;
+  logic reset_f_only;
+
+  assign rst_l_n = rst_n && !reset_l_only;
+  assign rst_f_n = rst_n && !reset_f_only;
 
   // ---------------------------------------------------------------------------
   // Leader and follower with their surroundings
@@ -95,9 +104,34 @@ module tb_fsc;
   lx_cfg_if cfg_f ();
   lx_seq_if seq_f ();
 
+  // Either side of the peer port can be played by the testbench instead
+  bit         scripted = 1'b0;
+  logic       script_park;
+  logic       script_done;
+  logic       script_tag_f;
+  logic       script_req;
+  logic [1:0] script_point;
+  logic       script_tag_l;
+  logic [1:0] script_cmd;
+  logic       to_l_park;
+  logic       to_l_done;
+  logic       to_l_tag;
+  logic       to_f_req;
+  logic [1:0] to_f_point;
+  logic       to_f_tag;
+  logic [1:0] to_f_cmd;
+
+  assign to_l_park  = scripted ? script_park : f_park;
+  assign to_l_done  = scripted ? script_done : f_done;
+  assign to_l_tag   = scripted ? script_tag_f : f_tag;
+  assign to_f_req   = scripted ? script_req : l_req;
+  assign to_f_point = scripted ? script_point : l_point;
+  assign to_f_tag   = scripted ? script_tag_l : l_tag;
+  assign to_f_cmd   = scripted ? script_cmd : l_cmd;
+
   lx_fsc u_lead (
       .clk           (clk),
-      .rst_in_n      (rst_n),
+      .rst_in_n      (rst_l_n),
       .cfg           (cfg_l),
       .seq           (seq_l),
       .role_i        (role_lead),
@@ -121,17 +155,17 @@ module tb_fsc;
       .peer_done_o   (l_done),
       .peer_req_i    (f_req),
       .peer_point_i  (f_point),
-      .peer_tag_i    (f_tag),
+      .peer_tag_i    (to_l_tag),
       .peer_cmd_i    (f_cmd),
-      .peer_park_i   (f_park),
-      .peer_done_i   (f_done),
+      .peer_park_i   (to_l_park),
+      .peer_done_i   (to_l_done),
       .dram_reset_n_o(reset_n_l),
       .evt_o         (evt_l)
   );
 
   lx_fsc u_follow (
       .clk           (clk),
-      .rst_in_n      (rst_n),
+      .rst_in_n      (rst_f_n),
       .cfg           (cfg_f),
       .seq           (seq_f),
       .role_i        (ROLE_FOLLOWER),
@@ -153,10 +187,10 @@ module tb_fsc;
       .peer_cmd_o    (f_cmd),
       .peer_park_o   (f_park),
       .peer_done_o   (f_done),
-      .peer_req_i    (l_req),
-      .peer_point_i  (l_point),
-      .peer_tag_i    (l_tag),
-      .peer_cmd_i    (l_cmd),
+      .peer_req_i    (to_f_req),
+      .peer_point_i  (to_f_point),
+      .peer_tag_i    (to_f_tag),
+      .peer_cmd_i    (to_f_cmd),
       .peer_park_i   (l_park),
       .peer_done_i   (l_done),
       .dram_reset_n_o(reset_n_f),
@@ -165,7 +199,7 @@ module tb_fsc;
 
   fsc_env u_env_l (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_l_n),
       .dram_reset_n(reset_n_l),
       .cfg         (cfg_l),
       .seq         (seq_l)
@@ -173,7 +207,7 @@ module tb_fsc;
 
   fsc_env u_env_f (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_f_n),
       .dram_reset_n(reset_n_f),
       .cfg         (cfg_f),
       .seq         (seq_f)
@@ -218,7 +252,7 @@ module tb_fsc;
     if (seq_f.load_req && follow_load_cycle < 0) follow_load_cycle <= cycle;
     if (f_done && follow_done_cycle < 0) follow_done_cycle <= cycle;
     if (dvfs_ack_l && ack_cycle < 0) ack_cycle <= cycle;
-    if (rst_n && (pmic_req_f !== 1'b0 || clkc_req_f !== 1'b0))
+    if (rst_f_n && (pmic_req_f !== 1'b0 || clkc_req_f !== 1'b0))
       fail("follower drives a device request");
   end
 
@@ -226,17 +260,26 @@ module tb_fsc;
   // A sequence command reaches the PHY two cycles after its acknowledge.
   localparam int CMD_TO_PHY = 2;
 
-  longint       lead_pde        [$];
-  longint       lead_pdx        [$];
-  longint       follow_pde      [$];
-  longint       follow_parks    [$];
-  longint       clock_reqs      [$];
-  longint       clock_acks      [$];
-  longint       peer_cmds       [$];
+  longint       lead_pde            [$];
+  longint       lead_pdx            [$];
+  longint       follow_pde          [$];
+  longint       follow_pdx          [$];
+  longint       follow_parks        [$];
+  longint       clock_reqs          [$];
+  longint       clock_acks          [$];
+  longint       peer_cmds           [$];
+  longint       follow_falls        [$];
+  longint       follow_starts       [$];
   longint       lead_park_cycle;
+  longint       done_event_cycle;
+  longint       abort_event_cycle;
+  longint       timeout_event_cycle;
+  int           done_events;
   logic         clkc_req_q;
   logic         clkc_ack_q;
   logic         f_park_q;
+  logic         to_f_req_q;
+  logic         f_busy_q;
   logic   [1:0] l_cmd_q;
 
   function automatic bit seq_issued(logic req, logic ack, lx_cmd_e cmd, lx_cmd_e which);
@@ -247,34 +290,52 @@ module tb_fsc;
     clkc_req_q <= clkc_req;
     clkc_ack_q <= clkc_ack;
     f_park_q   <= f_park;
-    l_cmd_q    <= l_cmd;
+    to_f_req_q <= to_f_req;
+    f_busy_q   <= seq_f.chg_busy;
+    if (seq_f.chg_busy && !f_busy_q) follow_starts.push_back(cycle);
+    l_cmd_q <= l_cmd;
     if (seq_issued(seq_l.cmd_req, seq_l.cmd_ack, seq_l.cmd, CMD_PDE)) lead_pde.push_back(cycle);
     if (seq_issued(seq_l.cmd_req, seq_l.cmd_ack, seq_l.cmd, CMD_PDX)) lead_pdx.push_back(cycle);
     if (seq_issued(seq_f.cmd_req, seq_f.cmd_ack, seq_f.cmd, CMD_PDE)) follow_pde.push_back(cycle);
+    if (seq_issued(seq_f.cmd_req, seq_f.cmd_ack, seq_f.cmd, CMD_PDX)) follow_pdx.push_back(cycle);
     if (f_park && !f_park_q) follow_parks.push_back(cycle);
     if (clkc_req && !clkc_req_q) clock_reqs.push_back(cycle);
     if (clkc_ack && !clkc_ack_q) clock_acks.push_back(cycle);
     if (l_cmd != l_cmd_q && (l_cmd == PEER_GO || l_cmd == PEER_ABORT)) peer_cmds.push_back(cycle);
-    if (l_req && f_park && f_tag == l_tag && lead_park_cycle < 0) lead_park_cycle <= cycle;
+    if (!to_f_req && to_f_req_q) follow_falls.push_back(cycle);
+    if (l_req && to_l_park && to_l_tag == l_tag && lead_park_cycle < 0) lead_park_cycle <= cycle;
+    if (evt_l.chg_done) begin
+      done_events++;
+      done_event_cycle <= cycle;
+    end
+    if (evt_l.chg_abort && abort_event_cycle < 0) abort_event_cycle <= cycle;
+    if (evt_l.peer_timeout && timeout_event_cycle < 0) timeout_event_cycle <= cycle;
   end
 
   task automatic clear_stamps();
-    park_cycle        = -1;
-    go_cycle          = -1;
-    first_hs_cycle    = -1;
-    follow_load_cycle = -1;
-    follow_done_cycle = -1;
-    ack_cycle         = -1;
-    lead_park_cycle   = -1;
-    events_l          = '0;
-    events_f          = '0;
+    park_cycle          = -1;
+    go_cycle            = -1;
+    first_hs_cycle      = -1;
+    follow_load_cycle   = -1;
+    follow_done_cycle   = -1;
+    ack_cycle           = -1;
+    lead_park_cycle     = -1;
+    done_event_cycle    = -1;
+    abort_event_cycle   = -1;
+    timeout_event_cycle = -1;
+    done_events         = 0;
+    events_l            = '0;
+    events_f            = '0;
     lead_pde.delete();
     lead_pdx.delete();
     follow_pde.delete();
+    follow_pdx.delete();
     follow_parks.delete();
     clock_reqs.delete();
     clock_acks.delete();
     peer_cmds.delete();
+    follow_falls.delete();
+    follow_starts.delete();
     u_env_l.log.delete();
     u_env_f.log.delete();
     u_pmic.log.delete();
@@ -746,7 +807,8 @@ module tb_fsc;
   task automatic run_change(input string what, input int target, input answer_e answers[4],
                             input end_e end_l, input end_e end_f, input lx_dvfs_result_e result,
                             input lx_cause_e cause, input int mr_mode = MR_NONE,
-                            input lx_cause_e follower_cause = CAUSE_NONE);
+                            input lx_cause_e follower_cause = CAUSE_NONE,
+                            input bit done_late = 1'b0);
     string           expected_l        [$];
     string           expected_f        [$];
     string           expected_pmic     [$];
@@ -853,7 +915,12 @@ module tb_fsc;
             what, ": go before park or load before go"});
       check(first_hs_cycle < 0 || first_hs_cycle > park_cycle, {
             what, ": handshake before the follower parked"});
-      check(ack_cycle > follow_done_cycle, {what, ": acknowledged before the follower was done"});
+      if (done_late) begin
+        check(follow_done_cycle < 0, {what, ": done raised after peer_req fell"});
+      end else begin
+        check(ack_cycle > follow_done_cycle, {what, ": acknowledged before the follower was done"});
+      end
+      check(events_l.done_late == done_late, {what, ": DONE_LATE"});
       check(seq_f.cur_point == 2'(model_f.point) && seq_f.fsp_op == model_f.op, {
             what, ": follower state"});
     end
@@ -1035,7 +1102,7 @@ module tb_fsc;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Clock waits in the tables
+  // Clock waits in the tables, and one instance at a time
   // ---------------------------------------------------------------------------
   // Taking the wrong table shortens the waits of the speed-up 3 to 1 and of
   // the undo in the slow-down 1 to 3. Point 0 has long waits for the leader
@@ -1050,6 +1117,359 @@ module tb_fsc;
       u_env_f.tables[p].t_ckelck = u_env_l.tables[p].t_ckelck;
       u_env_f.tables[p].t_ckckeh = u_env_l.tables[p].t_ckckeh;
     end
+  endtask
+
+  // The peer outputs of the reset instance are low once its reset is sampled
+  task automatic reset_one(input bit follower);
+    @(posedge clk);
+    if (follower) reset_f_only <= 1'b1;
+    else reset_l_only <= 1'b1;
+    repeat (3) @(posedge clk);
+    if (follower) check(!f_park && !f_done, "follower peer outputs high in its reset");
+    else check(!l_req && l_cmd == PEER_NONE, "leader peer outputs high in its reset");
+    reset_f_only <= 1'b0;
+    reset_l_only <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic init_one(input bit follower, input int boot);
+    string expected[$];
+    int    waited;
+    if (follower) begin
+      expect_init(expected, model_f, u_env_f.tables[boot], boot);
+      u_env_f.log.delete();
+      @(posedge clk);
+      seq_f.fw_boot_point <= 2'(boot);
+      seq_f.fw_init_req   <= 1'b1;
+      @(posedge clk);
+      seq_f.fw_init_req <= 1'b0;
+    end else begin
+      expect_init(expected, model_l, u_env_l.tables[boot], boot);
+      u_env_l.log.delete();
+      @(posedge clk);
+      seq_l.fw_boot_point <= 2'(boot);
+      seq_l.fw_init_req   <= 1'b1;
+      @(posedge clk);
+      seq_l.fw_init_req <= 1'b0;
+    end
+    waited = 0;
+    while (!(follower ? seq_f.init_done : seq_l.init_done) && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    cycles(3);
+    compare(follower ? "init of the follower alone" : "init of the leader alone",
+            follower ? u_env_f.log : u_env_l.log, expected);
+  endtask
+
+  function automatic int other_point(int point);
+    return (point == 0) ? 1 : 0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Done wait, against a follower played by the testbench
+  // ---------------------------------------------------------------------------
+  localparam int DONE_TO_PEER = 12;
+  localparam int DONE_NEVER = -1;
+
+  // The scripted follower parks six cycles after the leader's PDE and raises
+  // done done_after cycles after go, or only once the leader has finished.
+  // The leader's own steps after go outlast TO_PEER, so a done after the
+  // expiry arrives while the leader is still busy.
+  task automatic done_wait(input string what, input int done_after, input bit late);
+    string         expected_l[$];
+    string         expected_p[$];
+    string         expected_c[$];
+    bit            dev_pmic  [$];
+    answer_e       dev_answer[$];
+    answer_e       ok        [4];
+    logic    [5:0] status;
+    int            target;
+    longint        go_at;
+    longint        done_at;
+    $display("%0t: %s", $time, what);
+    ok = '{ANSWER_ACK, ANSWER_ACK, ANSWER_ACK, ANSWER_ACK};
+    clear_stamps();
+    target = other_point(model_l.point);
+    plan_handshakes(expected_p, expected_c, dev_pmic, dev_answer, model_l.point, target, ok);
+    foreach (dev_pmic[i]) program_device(dev_pmic[i], dev_answer[i], 3);
+    expect_change(expected_l, model_l, u_env_l.tables[target], target, END_DONE);
+    u_env_l.gcfg.to_peer = 20'(DONE_TO_PEER);
+    u_env_l.load_cycles  = 3 * DONE_TO_PEER;
+    script_park          = 1'b0;
+    script_done          = 1'b0;
+    script_req           = 1'b0;
+    script_cmd           = PEER_NONE;
+    scripted             = 1'b1;
+    go_at                = -1;
+    done_at              = -1;
+
+    fork
+      request(target, status);
+      begin
+        while (lead_pde.size() == 0) @(posedge clk);
+        cycles(6);
+        script_tag_f <= l_tag;
+        script_park  <= 1'b1;
+        do @(posedge clk); while (l_cmd != PEER_GO);
+        go_at = cycle;
+        script_park <= 1'b0;
+        if (done_after != DONE_NEVER) begin
+          repeat (done_after - 1) @(posedge clk);
+          script_done <= 1'b1;
+          done_at = cycle + 1;
+        end
+      end
+    join
+
+    // A real follower's done falls with peer_req. The leader must ignore a
+    // stray done while idle.
+    script_done <= 1'b0;
+    cycles(4);
+    script_done <= 1'b1;
+    cycles(20);
+    script_done <= 1'b0;
+    scripted             = 1'b0;
+    u_env_l.gcfg.to_peer = 20'(TO_PEER);
+    u_env_l.load_cycles  = 10;
+    cycles(4);
+
+    compare({what, " leader"}, u_env_l.log, expected_l);
+    compare({what, " PMIC"}, u_pmic.log, expected_p);
+    compare({what, " clock"}, u_clkc.log, expected_c);
+    check(status == {CAUSE_NONE, DVFS_DONE}, $sformatf(
+          "%s: status %0d/%0d", what, status[1:0], status[5:2]));
+    check(events_l.chg_done && done_events == 1 && !events_l.chg_abort, {
+          what, ": one CHG_DONE expected"});
+    check(events_l.done_late == late, {what, ": DONE_LATE"});
+    check(go_at >= 0 && done_event_cycle > go_at + DONE_TO_PEER, $sformatf(
+          "%s: completed in cycle %0d, go in %0d", what, done_event_cycle, go_at));
+    if (done_at >= 0) begin
+      check(done_event_cycle > done_at + 1, {what, ": done did not arrive before the leader resumed"
+            });
+    end
+    check(!seq_l.chg_busy && !l_req && seq_l.cur_point == 2'(target), {what, ": leader state"});
+    check_clock_waits(what, other_point(target), target, 1'b1);
+    check(u_env_l.errors == 0, {what, ": model error"});
+    u_env_l.errors = 0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reset of one instance
+  // ---------------------------------------------------------------------------
+  // The follower is held in refresh catch-up and reset once the leader waits
+  // for its park. When join_early is set, it is initialized again at once,
+  // while peer_req is still high, and must stay out of that change.
+  task automatic follower_reset_before_park(input string what, input bit join_early);
+    string       expected_l[$];
+    logic  [5:0] status;
+    int          target;
+    bit          joined;
+    $display("%0t: %s", $time, what);
+    clear_stamps();
+    target                = other_point(model_l.point);
+    u_env_f.catchup_stuck = 1'b1;
+    expect_change(expected_l, model_l, u_env_l.tables[target], target, END_PARKED_ABORT);
+    joined = 1'b0;
+
+    fork
+      request(target, status);
+      begin
+        while (lead_pde.size() == 0) @(posedge clk);
+        cycles(4);
+        reset_one(1'b1);
+        u_env_f.catchup_stuck = 1'b0;
+        if (join_early) begin
+          init_one(1'b1, model_l.point);
+          check(l_req, {what, ": peer_req fell before the follower was initialized"});
+          while (l_req) begin
+            @(posedge clk);
+            if (seq_f.chg_busy) joined = 1'b1;
+          end
+        end
+      end
+    join
+    cycles(6);
+
+    compare({what, " leader"}, u_env_l.log, expected_l);
+    check(u_pmic.log.size() == 0 && u_clkc.log.size() == 0, {what, ": handshake without a park"});
+    check(status == {CAUSE_PEER_TIMEOUT, DVFS_ABORTED}, $sformatf(
+          "%s: status %0d/%0d", what, status[1:0], status[5:2]));
+    check(lead_pde.size() != 0 && timeout_event_cycle > lead_pde[0] + CMD_TO_PHY + TO_PEER,
+          $sformatf(
+          "%s: peer timeout in cycle %0d, PDE acknowledged in %0d",
+          what,
+          timeout_event_cycle - 1,
+          lead_pde[0]
+          ));
+    check(peer_cmds.size() == 1 && abort_event_cycle > peer_cmds[0] + TO_PEER, $sformatf(
+          "%s: finished before a further TO_PEER", what));
+    if (join_early) begin
+      check(!joined && !seq_f.chg_busy, {what, ": follower joined a change in progress"});
+    end else begin
+      check(!seq_f.init_done && !seq_f.chg_busy, {what, ": follower state after its reset"});
+      init_one(1'b1, model_l.point);
+    end
+    check(u_env_l.errors == 0, {what, ": model error"});
+    u_env_l.errors = 0;
+    u_env_f.errors = 0;
+  endtask
+
+  // The follower is reset while it loads the target's timing set after go,
+  // so no done comes
+  task automatic follower_reset_after_go(input string what);
+    string         expected_l[$];
+    string         expected_p[$];
+    string         expected_c[$];
+    bit            dev_pmic  [$];
+    answer_e       dev_answer[$];
+    answer_e       ok        [4];
+    logic    [5:0] status;
+    int            target;
+    $display("%0t: %s", $time, what);
+    ok = '{ANSWER_ACK, ANSWER_ACK, ANSWER_ACK, ANSWER_ACK};
+    clear_stamps();
+    target = other_point(model_l.point);
+    plan_handshakes(expected_p, expected_c, dev_pmic, dev_answer, model_l.point, target, ok);
+    foreach (dev_pmic[i]) program_device(dev_pmic[i], dev_answer[i], 4);
+    expect_change(expected_l, model_l, u_env_l.tables[target], target, END_DONE);
+    u_env_f.load_cycles = 200;
+
+    fork
+      request(target, status);
+      begin
+        while (go_cycle < 0) @(posedge clk);
+        cycles(5);
+        reset_one(1'b1);
+      end
+    join
+    u_env_f.load_cycles = 10;
+    cycles(6);
+
+    compare({what, " leader"}, u_env_l.log, expected_l);
+    compare({what, " PMIC"}, u_pmic.log, expected_p);
+    compare({what, " clock"}, u_clkc.log, expected_c);
+    check(status == {CAUSE_NONE, DVFS_DONE}, $sformatf(
+          "%s: status %0d/%0d", what, status[1:0], status[5:2]));
+    check(events_l.chg_done && events_l.done_late && done_events == 1, {
+          what, ": CHG_DONE and DONE_LATE expected"});
+    check(done_event_cycle > go_cycle + TO_PEER, $sformatf(
+          "%s: completed in cycle %0d, go in %0d", what, done_event_cycle, go_cycle));
+    check(!seq_f.init_done && !seq_f.chg_busy && !f_done, {what, ": follower state after its reset"
+          });
+    init_one(1'b1, target);
+    check(u_env_l.errors == 0, {what, ": model error"});
+    u_env_l.errors = 0;
+    u_env_f.errors = 0;
+  endtask
+
+  // The leader is reset once the follower has parked and before its first
+  // handshake request, which T_CKELCK holds back on a slow-down. The follower
+  // aborts and waits T_CKCKEH of its own point before its PDX.
+  task automatic leader_reset_parked(input string what, input int target);
+    string  expected_f[$];
+    int     from;
+    int     waited;
+    longint earliest;
+    $display("%0t: %s", $time, what);
+    clear_stamps();
+    from = model_f.point;
+    expect_change(expected_f, model_f, u_env_f.tables[target], target, END_PARKED_ABORT);
+    @(posedge clk);
+    dvfs_point_l <= 2'(target);
+    dvfs_req_l   <= 1'b1;
+    waited = 0;
+    while (!f_park && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(f_park && !pmic_req && !clkc_req && u_pmic.log.size() == 0 && u_clkc.log.size() == 0, {
+          what, ": no park before the first handshake request"});
+    reset_one(1'b0);
+    dvfs_req_l <= 1'b0;
+    wait_follower_idle();
+
+    compare({what, " follower"}, u_env_f.log, expected_f);
+    check(u_pmic.log.size() == 0 && u_clkc.log.size() == 0, {what, ": handshake after the reset"});
+    check(
+        seq_f.last_result == DVFS_ABORTED && seq_f.last_cause == CAUSE_PEER_ABORT &&
+              seq_f.cur_point == 2'(from),
+        {what, ": follower result"});
+    if (follow_falls.size() == 0 || follow_pdx.size() == 0) begin
+      fail({what, ": no fall of peer_req or no PDX seen"});
+    end else begin
+      earliest = follow_falls[0] + whole_cycles(u_env_f.tables[from].t_ckckeh);
+      check(follow_pdx[0] + CMD_TO_PHY >= earliest, $sformatf(
+            "%s: PDX in cycle %0d, T_CKCKEH until %0d", what, follow_pdx[0] + CMD_TO_PHY, earliest
+            ));
+    end
+    init_one(1'b0, from);
+    check(u_env_l.errors == 0 && u_env_f.errors == 0, {what, ": model error"});
+    u_env_l.errors = 0;
+    u_env_f.errors = 0;
+  endtask
+
+  // The leader completes change A once TO_PEER has run out after go, while
+  // the follower still loads. A second request follows at once, and the
+  // follower must join it once it has finished A, on the low sample of
+  // peer_req that it saw while busy.
+  task automatic busy_low_sample(input string what);
+    string         expected_l[$];
+    string         expected_f[$];
+    string         expected_p[$];
+    string         expected_c[$];
+    bit            dev_pmic  [$];
+    answer_e       dev_answer[$];
+    answer_e       ok        [4];
+    logic    [5:0] status_a;
+    logic    [5:0] status_b;
+    int            target_a;
+    int            target_b;
+    bit            late_a;
+    bit            busy_a;
+    longint        done_a;
+    $display("%0t: %s", $time, what);
+    ok = '{ANSWER_ACK, ANSWER_ACK, ANSWER_ACK, ANSWER_ACK};
+    clear_stamps();
+    target_a = other_point(model_l.point);
+    target_b = (target_a == 2) ? 3 : 2;
+    plan_handshakes(expected_p, expected_c, dev_pmic, dev_answer, model_l.point, target_a, ok);
+    plan_handshakes(expected_p, expected_c, dev_pmic, dev_answer, target_a, target_b, ok);
+    foreach (dev_pmic[i]) program_device(dev_pmic[i], dev_answer[i], 4);
+    expect_change(expected_l, model_l, u_env_l.tables[target_a], target_a, END_DONE);
+    expect_change(expected_f, model_f, u_env_f.tables[target_a], target_a, END_DONE);
+    expect_change(expected_l, model_l, u_env_l.tables[target_b], target_b, END_DONE);
+    expect_change(expected_f, model_f, u_env_f.tables[target_b], target_b, END_DONE);
+    u_env_f.load_cycles = TO_PEER + 60;
+
+    request(target_a, status_a);
+    late_a              = events_l.done_late;
+    busy_a              = seq_f.chg_busy;
+    done_a              = follow_done_cycle;
+    u_env_f.load_cycles = 10;
+    events_l            = '0;
+    ack_cycle           = -1;
+    request(target_b, status_b);
+    wait_follower_idle();
+    cycles(6);
+
+    check(status_a == {CAUSE_NONE, DVFS_DONE} && late_a, {what, ": first change not late"});
+    check(busy_a && done_a < 0, {what, ": follower not busy with the first change or done raised"});
+    check(status_b == {CAUSE_NONE, DVFS_DONE} && !events_l.done_late, {
+          what, ": second change not done in time"});
+    check(
+        follow_starts.size() == 2 && follow_done_cycle > follow_starts[1] &&
+              follow_done_cycle < ack_cycle,
+        {what, ": done not of the second change"});
+    compare({what, " leader"}, u_env_l.log, expected_l);
+    compare({what, " follower"}, u_env_f.log, expected_f);
+    compare({what, " PMIC"}, u_pmic.log, expected_p);
+    compare({what, " clock"}, u_clkc.log, expected_c);
+    check(seq_f.cur_point == 2'(target_b) && seq_f.last_result == DVFS_DONE, {
+          what, ": follower state"});
+    check(u_env_l.errors == 0 && u_env_f.errors == 0, {what, ": model error"});
+    u_env_l.errors = 0;
+    u_env_f.errors = 0;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1071,6 +1491,8 @@ module tb_fsc;
     failed = 0;
     cycle = 0;
     rst_n = 1'b0;
+    reset_l_only = 1'b0;
+    reset_f_only = 1'b0;
     role_lead = ROLE_LEADER;
     dvfs_req_l = 1'b0;
     dvfs_point_l = '0;
@@ -1218,10 +1640,10 @@ module tb_fsc;
       check(u_env_l.errors == 0 && u_env_f.errors == 0, "stale park: model error");
     end
 
-    // A follower done after the peer timeout still completes
+    // The leader completes once TO_PEER has run out after go, and the follower
+    // still completes the change and raises no done once peer_req has fallen
     u_env_f.load_cycles = TO_PEER + 40;
-    run_change("late done", 1, ok, END_DONE, END_DONE, DVFS_DONE, CAUSE_NONE);
-    check(events_l.done_late, "DONE_LATE not set");
+    run_change("late done", 1, ok, END_DONE, END_DONE, DVFS_DONE, CAUSE_NONE, .done_late(1'b1));
     u_env_f.load_cycles = 10;
 
     // A firmware command during a change runs after it, and a change waits
@@ -1316,9 +1738,31 @@ module tb_fsc;
     run_change("fast clock abort after the clock change 1 to 3", 3,
                '{ANSWER_ACK, ANSWER_NACK, ANSWER_ACK, ANSWER_ACK}, END_PARKED_ABORT,
                END_PARKED_ABORT, DVFS_ABORTED, CAUSE_PMIC_NACK);
+    run_change("late clock ack on the slow-down 1 to 2", 2,
+               '{ANSWER_LATE, ANSWER_ACK, ANSWER_ACK, ANSWER_ACK}, END_PARKED_ABORT,
+               END_PARKED_ABORT, DVFS_ABORTED, CAUSE_CLK_TIMEOUT);
     run_change("fast clock slow-down 1 to 3", 3, ok, END_DONE, END_DONE, DVFS_DONE, CAUSE_NONE);
     u_env_f.drain_cycles = 0;
-    clock_delay          = -1;
+
+    // Done wait against a scripted follower
+    done_wait("done in the expiry cycle", DONE_TO_PEER, 1'b0);
+    done_wait("done one cycle after the expiry", DONE_TO_PEER + 1, 1'b1);
+    done_wait("no done until the leader has finished", DONE_NEVER, 1'b1);
+
+    // Reset of one instance
+    run_change("back to point 0", 0, ok, END_DONE, END_DONE, DVFS_DONE, CAUSE_NONE);
+    leader_reset_parked("leader reset with the follower parked", 2);
+    run_change("change after the leader reset", 1, ok, END_DONE, END_DONE, DVFS_DONE, CAUSE_NONE);
+    follower_reset_before_park("follower reset before its park", 1'b0);
+    run_change("change after the follower reset", 2, ok, END_DONE, END_DONE, DVFS_DONE, CAUSE_NONE);
+    follower_reset_after_go("follower reset after go");
+    run_change("change after the follower reset after go", 1, ok, END_DONE, END_DONE, DVFS_DONE,
+               CAUSE_NONE);
+    follower_reset_before_park("follower initialized while peer_req is high", 1'b1);
+    run_change("change after the early initialization", 0, ok, END_DONE, END_DONE, DVFS_DONE,
+               CAUSE_NONE);
+    busy_low_sample("new change while the follower finishes the last");
+    clock_delay = -1;
     set_clock_waits(1'b0);
 
     // Fatal: the clock is nacked on a speed-up and the PMIC undo is nacked
