@@ -911,6 +911,12 @@ module tb_dmc;
   `include "lx_tests_standalone.svh"
   `include "lx_tests_corners.svh"
 
+  // Each test runs in a process of its own, because Verilator inlines every
+  // task into its caller and a single process calling all the tests became
+  // one C++ function of over 100,000 lines, which took most of the build.
+  bit test_started = 1'b0;
+  bit test_known = 1'b0;
+
   initial begin
     rst_n = 1'b0;
     for (int inst = 0; inst < NUM_INST; inst++) trace_on[inst] = 1'b0;
@@ -925,47 +931,62 @@ module tb_dmc;
     end
     for (int inst = 0; inst < NUM_INST; inst++) clear_counts(inst);
     $display("test %s", test_name);
-    case (test_name)
-      "random":             test_random();
-      "same_address":       test_same_address();
-      "id_order":           test_id_order();
-      "rmw_one_bank":       test_rmw_one_bank();
-      "starve":             test_starve();
-      "same_cycle":         test_same_cycle();
-      "refresh_reads":      test_refresh_reads();
-      "strobes":            test_strobes();
-      "errors":             test_errors();
-      "reset":              test_reset();
-      "fw_mr":              test_fw_mr();
-      "util_rd":            test_util(UTIL_RD);
-      "util_mix":           test_util(UTIL_MIX);
-      "util_seq":           test_util(UTIL_SEQ);
-      "dvfs_basic":         test_dvfs_basic();
-      "dvfs_abort":         test_dvfs_abort();
-      "dvfs_refresh_limit": test_dvfs_refresh_limit();
-      "dvfs_corner":        test_dvfs_corner();
-      "dvfs_overhead":      test_dvfs_overhead();
-      "dvfs_stress":        test_dvfs_stress();
-      "urgency_toggle":     test_urgency_toggle();
-      "power_bursty":       test_power_bursty();
-      "power_wake":         test_power_wake();
-      "power_mr":           test_power_mr();
-      "power_change":       test_power_change();
-      "power_refresh_limits": test_power_refresh_limits();
-      "dvfs_fatal":         test_dvfs_fatal();
-      "dvfs_abort_steps":   test_dvfs_abort_steps();
-      "dvfs_edit_abort":    test_dvfs_edit_abort();
-      "dvfs_current":       test_dvfs_current();
-      "dvfs_peer":          test_dvfs_peer();
-      "dvfs_park_abort":    test_dvfs_park_abort();
-      "dvfs_reset_steps":   test_dvfs_reset_steps();
-      "dvfs_standalone_abort": test_dvfs_standalone_abort();
-      "fw_mr_x4":           test_fw_mr_x4();
-      "power_reset":        test_power_reset();
-      default:              lx_error($sformatf("unknown test %s", test_name));
-    endcase
-    end_test();
+    test_started = 1'b1;
+    #1;
+    if (!test_known) begin
+      lx_error($sformatf("unknown test %s", test_name));
+      end_test();
+    end
   end
+
+`define LX_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_started); \
+    if (test_name == NAME) begin \
+      test_known = 1'b1; \
+      CALL; \
+      end_test(); \
+    end \
+  end
+
+  `LX_TEST("random",                test_random())
+  `LX_TEST("same_address",          test_same_address())
+  `LX_TEST("id_order",              test_id_order())
+  `LX_TEST("rmw_one_bank",          test_rmw_one_bank())
+  `LX_TEST("starve",                test_starve())
+  `LX_TEST("same_cycle",            test_same_cycle())
+  `LX_TEST("refresh_reads",         test_refresh_reads())
+  `LX_TEST("strobes",               test_strobes())
+  `LX_TEST("errors",                test_errors())
+  `LX_TEST("reset",                 test_reset())
+  `LX_TEST("fw_mr",                 test_fw_mr())
+  `LX_TEST("util_rd",               test_util(UTIL_RD))
+  `LX_TEST("util_mix",              test_util(UTIL_MIX))
+  `LX_TEST("util_seq",              test_util(UTIL_SEQ))
+  `LX_TEST("dvfs_basic",            test_dvfs_basic())
+  `LX_TEST("dvfs_abort",            test_dvfs_abort())
+  `LX_TEST("dvfs_refresh_limit",    test_dvfs_refresh_limit())
+  `LX_TEST("dvfs_corner",           test_dvfs_corner())
+  `LX_TEST("dvfs_overhead",         test_dvfs_overhead())
+  `LX_TEST("dvfs_stress",           test_dvfs_stress())
+  `LX_TEST("urgency_toggle",        test_urgency_toggle())
+  `LX_TEST("power_bursty",          test_power_bursty())
+  `LX_TEST("power_wake",            test_power_wake())
+  `LX_TEST("power_mr",              test_power_mr())
+  `LX_TEST("power_change",          test_power_change())
+  `LX_TEST("power_refresh_limits",  test_power_refresh_limits())
+  `LX_TEST("dvfs_fatal",            test_dvfs_fatal())
+  `LX_TEST("dvfs_abort_steps",      test_dvfs_abort_steps())
+  `LX_TEST("dvfs_edit_abort",       test_dvfs_edit_abort())
+  `LX_TEST("dvfs_current",          test_dvfs_current())
+  `LX_TEST("dvfs_peer",             test_dvfs_peer())
+  `LX_TEST("dvfs_park_abort",       test_dvfs_park_abort())
+  `LX_TEST("dvfs_reset_steps",      test_dvfs_reset_steps())
+  `LX_TEST("dvfs_standalone_abort", test_dvfs_standalone_abort())
+  `LX_TEST("fw_mr_x4",              test_fw_mr_x4())
+  `LX_TEST("power_reset",           test_power_reset())
+
+`undef LX_TEST
 
 endmodule
 
