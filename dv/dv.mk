@@ -27,11 +27,13 @@ top_plusargs  = $(if $(filter dvfs_stress,$(1)),+SWITCHES=$(TOP_SWITCHES))
 
 top-build: $(TOP_BIN)
 
-# The testbench's largest generated files take over ten minutes each at the
-# default -Os, and a few at -O1, so the top build uses -O1.
+# Compiled at -O1, because the largest generated files take several times as
+# long at the default -Os. Ungrouped, because Verilator otherwise joins the
+# generated files into as many groups as build jobs, and two jobs would give
+# two groups of about 40 MB that each take most of the build.
 $(TOP_BIN): $(TOP_SRCS)
 	@mkdir -p $(TOP_DIR)
-	$(VERILATOR) $(VFLAGS) -MAKEFLAGS OPT_FAST=-O1 --timescale 1ps/1ps -f $(RTL_F) -f $(CHK_F) -f $(SIM_F) \
+	$(VERILATOR) $(VFLAGS) --output-groups 0 -MAKEFLAGS OPT_FAST=-O1 --timescale 1ps/1ps -f $(RTL_F) -f $(CHK_F) -f $(SIM_F) \
 	  -f dv/models/models.f -f dv/tb/tb.f --top-module tb_dmc -Mdir $(TOP_DIR) -o Vtb_dmc \
 	  > $(TOP_DIR)/build.log 2>&1 || { tail -30 $(TOP_DIR)/build.log; exit 1; }
 
