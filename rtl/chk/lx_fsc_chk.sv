@@ -485,8 +485,8 @@ module lx_fsc_chk
     end
   end
 
-  // The go that the change was loaded with sets go_to_peer, so a done counts
-  // in the cycle of go and up to TO_PEER cycles after it
+  // TO_PEER is taken as it stood when go was decided. A done counts from the
+  // cycle of go up to TO_PEER cycles after it.
   a_done_wait_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       is_leader && go_waiting && chg_busy && !adm_stop && (go_to_peer != '0) &&
