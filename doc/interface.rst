@@ -872,9 +872,10 @@ the device unchanged. ``dvfs_status_o`` holds result [1:0] (1 done, 2 aborted,
 The peer port joins a leader's outputs to a follower's inputs and the reverse.
 The leader drives req, point, tag and cmd. The follower drives park and done
 and drives on its ``peer_tag_o`` the tag of its current or last change. Park
-and done fall in the cycle in which the follower starts a change. Done is high
-only while ``peer_req`` is high with the tag of the follower's change, and a
-park or done is matched only with the leader's current tag.
+and done fall in the cycle in which the follower starts a change. Done is
+raised only while ``peer_req`` is high with the tag of the follower's change,
+and it falls in the cycle after ``peer_req`` falls or the tag changes. A park
+or done is matched only with the leader's current tag.
 
 .. table:: Peer signals
 
