@@ -288,11 +288,18 @@ listed below.
    tSR         15      3     24          12          6          3
    tXSR        287.5   2     460         230         115        58
    tFC         250     0     400         200         100        50
+   tCKELCK     5       5     8           5           5          5
+   tCKCKEH     1.75    3     3           3           3          3
    RL          \-      \-    28          14          10         6
    WL          \-      \-    14          8           6          4
    PHY_RL      \-      \-    3           3           2          2
    tREFI       3904    0     1561        780         390        195
    ==========  ======  ====  ==========  ==========  =========  =========
+
+Firmware writes T_CKELCK as tCKELCK plus the PHY command delay of 8 CK
+(``PHY_CMD_DELAY_CK``), which is the lead of two cycles that the channel
+model's command path has over its write data (``PHY_CMD_LEAD``). The four
+tables therefore hold 16, 13, 13 and 13. T_CKCKEH holds tCKCKEH as listed.
 
 2.2 Codes and mode registers
 ----------------------------

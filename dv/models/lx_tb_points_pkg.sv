@@ -114,6 +114,21 @@ package lx_tb_points_pkg;
   };
 
   // ---------------------------------------------------------------------------
+  // Clock-change settling
+  // ---------------------------------------------------------------------------
+  // tCKELCK runs from CKE low to a clock change, tCKCKEH from a stable clock to
+  // CKE high. Register values follow the same max(ceil(ns / tCK), nCK) rule.
+  localparam real CKELCK_NS[NUM_POINTS] = '{5.0, 5.0, 5.0, 5.0};
+  localparam int CKELCK_NCK[NUM_POINTS] = '{5, 5, 5, 5};
+  localparam real CKCKEH_NS[NUM_POINTS] = '{1.75, 1.75, 1.75, 1.75};
+  localparam int CKCKEH_NCK[NUM_POINTS] = '{3, 3, 3, 3};
+
+  // The channel model's PHY takes a command PHY_CMD_LEAD cycles ahead of its
+  // write data, so CKE reaches the DRAM that much after the pins. Firmware
+  // adds this delay to T_CKELCK.
+  localparam int PHY_CMD_DELAY_CK = PHY_CMD_LEAD * NUM_PHASES;
+
+  // ---------------------------------------------------------------------------
   // Voltage and clock codes
   // ---------------------------------------------------------------------------
   // PMIC codes count 10 mV steps (0x4B is 750 mV)
@@ -175,6 +190,24 @@ package lx_tb_points_pkg;
       TIX_REFI:   return int'($floor(TIM_NS[idx][point] * 1000.0 / CLK_PERIOD_PS[point]));
       default:    return ns_to_ck(TIM_NS[idx][point], TIM_NCK[idx][point], real'(TCK_PS[point]));
     endcase
+  endfunction
+
+  // tCKELCK and tCKCKEH in CK of a point's clock
+  function automatic int ckelck_ck(int point);
+    return ns_to_ck(CKELCK_NS[point], CKELCK_NCK[point], real'(TCK_PS[point]));
+  endfunction
+
+  function automatic int ckckeh_ck(int point);
+    return ns_to_ck(CKCKEH_NS[point], CKCKEH_NCK[point], real'(TCK_PS[point]));
+  endfunction
+
+  // Register values of T_CKELCK and T_CKCKEH
+  function automatic int ckelck_reg(int point);
+    return ckelck_ck(point) + PHY_CMD_DELAY_CK;
+  endfunction
+
+  function automatic int ckckeh_reg(int point);
+    return ckckeh_ck(point);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -260,6 +293,8 @@ package lx_tb_points_pkg;
     table_value.tck_ps    = TCK_PS_W'(TCK_PS[point]);
     table_value.pmic_code = PMIC_CODE[point];
     table_value.clk_sel   = CLK_SEL[point];
+    table_value.t_ckelck  = TIM_W'(ckelck_reg(point));
+    table_value.t_ckckeh  = TIM_W'(ckckeh_reg(point));
     table_value.pre_count = PRE_CNT_W'(PRE_COUNT);
     table_value.sw_count  = SW_CNT_W'(SW_COUNT);
     for (int i = 0; i < PRE_COUNT; i++) begin
@@ -278,6 +313,8 @@ package lx_tb_points_pkg;
   localparam int OFS_PMIC = int'(TAB_PMIC_CODE);
   localparam int OFS_CLK = int'(TAB_CLK_SEL);
   localparam int OFS_COUNT = int'(TAB_MR_COUNT);
+  localparam int OFS_CKELCK = int'(TAB_T_CKELCK);
+  localparam int OFS_CKCKEH = int'(TAB_T_CKCKEH);
   localparam int OFS_PRE = int'(TAB_PRE_MR);
   localparam int OFS_SW = int'(TAB_SW_MR);
   localparam int OFS_DLY = int'(TAB_DLY);
@@ -286,6 +323,7 @@ package lx_tb_points_pkg;
   function automatic bit table_offset_valid(int offset);
     if (offset[1:0] != 2'b00) return 0;
     if (offset <= OFS_COUNT) return 1;
+    if (offset == OFS_CKELCK || offset == OFS_CKCKEH) return 1;
     if (offset >= OFS_PRE && offset < OFS_PRE + 4 * PRE_MR_MAX) return 1;
     if (offset >= OFS_SW && offset < OFS_SW + 4 * SW_MR_MAX) return 1;
     if (offset >= OFS_DLY && offset < OFS_DLY + 4 * NUM_DLY) return 1;
@@ -297,11 +335,13 @@ package lx_tb_points_pkg;
     int index;
     if (offset < OFS_TCK) return 32'(tim_reg(point, offset / 4));
     case (offset)
-      OFS_TCK:   return 32'(TCK_PS[point]);
-      OFS_PMIC:  return 32'(PMIC_CODE[point]);
-      OFS_CLK:   return 32'(CLK_SEL[point]);
-      OFS_COUNT: return 32'(PRE_COUNT) | (32'(SW_COUNT) << 8);
-      default:   ;
+      OFS_TCK:    return 32'(TCK_PS[point]);
+      OFS_PMIC:   return 32'(PMIC_CODE[point]);
+      OFS_CLK:    return 32'(CLK_SEL[point]);
+      OFS_COUNT:  return 32'(PRE_COUNT) | (32'(SW_COUNT) << 8);
+      OFS_CKELCK: return 32'(ckelck_reg(point));
+      OFS_CKCKEH: return 32'(ckckeh_reg(point));
+      default:    ;
     endcase
     if (offset >= OFS_PRE && offset < OFS_PRE + 4 * PRE_MR_MAX) begin
       index = (offset - OFS_PRE) / 4;
