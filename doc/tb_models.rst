@@ -361,12 +361,12 @@ Each request takes the next planned answer from ``push_answer(kind, delay_ns,
 late)``, or the default of ``set_default(kind, delay_ns)`` (ack after 2000 ns)
 when none is planned. The answer kinds are ``ANSWER_ACK``, ``ANSWER_NACK`` and
 ``ANSWER_NONE``. An ack sets ``vcode`` to the requested code. The answer is
-held until the request falls and released 5 ns later. A request withdrawn
-before its answer gets none and leaves the code unchanged, unless the plan is
-marked late. A late answer is given at its delay whatever the request does. A
-late ack applies the code, and a late answer that finds the request low is held
-for 200 ns (``set_late_hold``). A code that belongs to no point and a change of
-``vsel`` while the request waits are violations.
+held until the request falls and released 5 ns later (``set_release``). A
+request withdrawn before its answer gets none and leaves the code unchanged,
+unless the plan is marked late. A late answer is given at its delay whatever
+the request does. A late ack applies the code, and a late answer that finds
+the request low is held for 200 ns (``set_late_hold``). A code that belongs
+to no point and a change of ``vsel`` while the request waits are violations.
 
 With the speed check on (the default, ``set_clock_check``), a clock period
 shorter than the fastest clock the present code allows is reported once per

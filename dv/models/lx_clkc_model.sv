@@ -66,6 +66,11 @@ module lx_clkc_model
     late_hold_ns = hold_ns;
   endfunction
 
+  // Time from the fall of the request to the release of the answer
+  function automatic void set_release(real delay_ns);
+    release_ns = delay_ns;
+  endfunction
+
   // Clock the system restores before reset is released, effective next period
   function automatic void set_boot(logic [7:0] code);
     if (period_of_sel(code) == 0.0) report($sformatf("unknown boot select code 0x%02h", code));

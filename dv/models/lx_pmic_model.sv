@@ -60,6 +60,11 @@ module lx_pmic_model
     late_hold_ns = hold_ns;
   endfunction
 
+  // Time from the fall of the request to the release of the answer
+  function automatic void set_release(real delay_ns);
+    release_ns = delay_ns;
+  endfunction
+
   function automatic void set_clock_check(bit enable);
     clock_check = enable;
   endfunction
