@@ -104,12 +104,22 @@ gap seen.
    Data bus                      No CK on which a read and a write would both drive DQ
    Reset                         No command while the reset pin is low, PDX first after
                                  its release
+   Clock change                  CKE low from a PDE for tCKELCK of the old clock before a
+                                 clock change, and tCKCKEH of the new clock from the change
+                                 to the next PDX
    ============================  ===========================================================
 
 The rule that REFPB of bank b keeps away any command to bank b for tRFCpb is
 applied to ACT, RD, WR, PRE and REFPB of that bank and to every all-bank command
 (PREA, REFAB, SRE, MRW and MRR). PRE of any bank holds REFAB, SRE, MRW and MRR
 for tRPpb.
+
+The clock-controller model changes the period only at a rising edge, so the
+change instant is the first rising edge of the new period. Both gaps are
+counted in CK at the pins, and the PHY command delay that firmware adds to
+T_CKELCK is not part of the check. A clock change while CKE is high (active
+or self-refresh) is also a violation. A change while the reset pin is low is
+not checked.
 
 1.4 Write and read data
 -----------------------
@@ -215,6 +225,11 @@ the command before. ``mandated_gap_ns(start_ns, stop_ns)`` sums it over the
 consecutive pairs that both start inside the window. This is the DRAM's share
 of a change sequence, REFAB catch-up and tFC included, and the overhead
 measurement subtracts it.
+
+The trace also records the settling waits of every clock change in
+``settle_log``, with ``settle_size()`` entries. One runs from the last PDE to
+the change and the other from the change to the next PDX, each cut off at
+tCKELCK or tCKCKEH.
 
 1.10 Control functions
 ----------------------
@@ -411,7 +426,9 @@ The models leave out the behaviour below.
   named by the write select.
 * Only read data is corrupted by wrong delay codes. Write data is stored as
   received.
-* The PHY command delay, the CA encoding, ODT, ZQ calibration and training are
-  not modelled, and no rule outside the command timing rules is checked.
+* Commands are timed at the pins. The PHY command delay shows only in the
+  write-data lead and in T_CKELCK.
+* The CA encoding, ODT, ZQ calibration and training are not modelled, and no
+  rule outside the command timing and clock-change rules is checked.
 * CK are counted in 32 bits, which covers about 1.3 s of simulated time at
   3200 MT/s.

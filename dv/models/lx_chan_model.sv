@@ -78,6 +78,12 @@ module lx_chan_model
     bit masked;
   } write_phase_t;
 
+  // Settling interval before or after a clock change, for the overhead figure
+  typedef struct {
+    real from_ps;
+    real to_ps;
+  } settle_t;
+
   localparam int DQ_READ = 1;
   localparam int DQ_WRITE = 2;
   localparam int CODE_COUNT = 16;
@@ -182,6 +188,13 @@ module lx_chan_model
   bit  clock_known;
   int  clock_change_ck;
   int  need_ck         [NUM_TIM_REGS];
+  int  need_ckelck;
+  int  need_ckckeh;
+
+  // A change seen at this edge, checked once the reset pin is known
+  bit  clock_changed;
+  real old_tck_ps;
+  int  old_ckelck;
 
   // The table point follows the clock, and keeps the last known point while
   // the clock matches none, so RL and WL stay defined.
@@ -191,6 +204,11 @@ module lx_chan_model
     if (last_edge_ps < 0.0) return;
     period_ps = edge_ps - last_edge_ps;
     if (tck_ps == period_ps / 4.0 && clock_known) return;
+    if (clock_known) begin
+      clock_changed = 1'b1;
+      old_tck_ps    = tck_ps;
+      old_ckelck    = need_ckelck;
+    end
     tck_ps  = period_ps / 4.0;
     matched = point_of_period(period_ps);
     if (matched != running_point && verbose)
@@ -201,6 +219,8 @@ module lx_chan_model
     clock_change_ck = cycle * NUM_PHASES;
     for (int i = 0; i < NUM_TIM_REGS; i++)
     need_ck[i] = ns_to_ck(TIM_NS[i][point], TIM_NCK[i][point], tck_ps);
+    need_ckelck = ns_to_ck(CKELCK_NS[point], CKELCK_NCK[point], tck_ps);
+    need_ckckeh = ns_to_ck(CKCKEH_NS[point], CKCKEH_NCK[point], tck_ps);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -253,6 +273,8 @@ module lx_chan_model
   stamp_t                          pde_stamp;
   stamp_t                          pdx_stamp;
   stamp_t                          switch_stamp;
+  stamp_t                          change_stamp;
+  bit                              change_open;
 
   function automatic stamp_t never();
     stamp_t stamp;
@@ -288,6 +310,8 @@ module lx_chan_model
     pde_stamp       = never();
     pdx_stamp       = never();
     switch_stamp    = never();
+    change_stamp    = never();
+    change_open     = 1'b0;
     rd_bl32         = 1'b0;
     wr_bl32         = 1'b0;
     ca_free_ck      = 0;
@@ -415,9 +439,10 @@ module lx_chan_model
   // ---------------------------------------------------------------------------
   // Command trace
   // ---------------------------------------------------------------------------
-  bit     trace_on = 1'b0;
-  trace_t trace           [$];
-  stamp_t last_cmd_stamp;
+  bit      trace_on = 1'b0;
+  trace_t  trace           [$];
+  settle_t settle_log      [$];
+  stamp_t  last_cmd_stamp;
 
   function automatic void trace_enable(bit enable);
     trace_on = enable;
@@ -425,6 +450,20 @@ module lx_chan_model
 
   function automatic void trace_clear();
     trace.delete();
+    settle_log.delete();
+  endfunction
+
+  function automatic int settle_size();
+    return settle_log.size();
+  endfunction
+
+  // Records the part of a settling wait that the rule requires
+  function automatic void log_settle(real from_ps, real until_ps, real limit_ps);
+    settle_t entry;
+    if (!trace_on) return;
+    entry.from_ps = from_ps;
+    entry.to_ps   = (until_ps < from_ps + limit_ps) ? until_ps : from_ps + limit_ps;
+    settle_log.push_back(entry);
   endfunction
 
   function automatic int trace_size();
@@ -566,6 +605,52 @@ module lx_chan_model
     need("tRAS", {"ACT", suffix}, act_stamp[b], need_ck[TIX_RAS]);
     need("BL/2 + tRTP - 8", {"RD", suffix}, rd_bank_stamp[b], read_gap);
     need("WL + BL/2 + tWR", {"WR", suffix}, wr_bank_stamp[b], write_gap);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clock change
+  // ---------------------------------------------------------------------------
+  // The change instant is the first edge with the new period, which started
+  // the cycle that has just closed. CKE must have been low for tCKELCK of the
+  // old clock by then. A DRAM in reset is not checked.
+  function automatic void check_clock_change();
+    int gap;
+    clock_changed = 1'b0;
+    change_stamp  = '{ck: cycle * NUM_PHASES, ps: cycle_start_ps};
+    change_open   = 1'b0;
+    if (!powered || in_reset) return;
+    change_open = 1'b1;
+    if (power_state != PWR_PD && power_state != PWR_SRPD) begin
+      report($sformatf("clock change at CK %0d with CKE high", change_stamp.ck));
+      return;
+    end
+    if (pde_stamp.ck < 0) return;
+    gap = change_stamp.ck - pde_stamp.ck;
+    if (gap < old_ckelck)
+      report($sformatf(
+             "clock change at CK %0d: tCKELCK after PDE needs %0d CK, seen %0d",
+             change_stamp.ck,
+             old_ckelck,
+             gap
+             ));
+    log_settle(pde_stamp.ps, change_stamp.ps, old_ckelck * old_tck_ps);
+  endfunction
+
+  // A PDX needs tCKCKEH of the new clock after a change
+  function automatic void check_clock_settled();
+    int seen;
+    if (change_stamp.ck < 0) return;
+    seen = cur_ck - change_stamp.ck;
+    if (seen < need_ckckeh)
+      report($sformatf(
+             "%s: tCKCKEH after the clock change at CK %0d needs %0d CK, seen %0d",
+             cur_label(),
+             change_stamp.ck,
+             need_ckckeh,
+             seen
+             ));
+    if (change_open) log_settle(change_stamp.ps, cur_ps, need_ckckeh * tck_ps);
+    change_open = 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -974,6 +1059,7 @@ module lx_chan_model
 
       CMD_PDX: begin
         need("tCKE", "PDE", pde_stamp, need_ck[TIX_CKE]);
+        check_clock_settled();
         if (power_state == PWR_PD) enter_power(PWR_ACTIVE);
         else if (power_state == PWR_SRPD) enter_power(PWR_SR);
         pdx_stamp = '{ck: cur_ck, ps: cur_ps};
@@ -1203,6 +1289,11 @@ module lx_chan_model
     point             = 0;
     clock_known       = 1'b0;
     clock_change_ck   = 0;
+    clock_changed     = 1'b0;
+    old_tck_ps        = 0.0;
+    old_ckelck        = 0;
+    need_ckelck       = CKELCK_NCK[0];
+    need_ckckeh       = CKCKEH_NCK[0];
     powered           = 1'b0;
     in_reset          = 1'b1;
     first_after_reset = 1'b0;
@@ -1244,6 +1335,7 @@ module lx_chan_model
       first_after_reset = 1'b1;
       power_state       = PWR_PD;
     end
+    if (clock_changed) check_clock_change();
 
     if (was_powered) begin
       for (int p = 0; p < NUM_PHASES; p++) if (phy_cmd[p] != 4'(CMD_NOP)) do_command(p);

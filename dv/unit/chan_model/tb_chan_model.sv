@@ -38,6 +38,7 @@ module tb_chan_model;
   int unsigned                                    model_errors;
   int unsigned                                    clkc_errors;
   logic                                           clkc_req;
+  logic        [           7:0]                   clkc_sel;
 
   // ---------------------------------------------------------------------------
   // Models
@@ -47,7 +48,7 @@ module tb_chan_model;
   ) u_clkc (
       .clk        (clk),
       .req        (clkc_req),
-      .sel        (8'h00),
+      .sel        (clkc_sel),
       .ack        (),
       .nack       (),
       .sel_code   (),
@@ -226,6 +227,32 @@ module tb_chan_model;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Clock changes
+  // ---------------------------------------------------------------------------
+  // PDE in pde_slot of cycle t, a clock request in cycle t + 1 answered at
+  // once, so the new period starts with cycle t + 2, and PDX in pdx_slot of
+  // that cycle. Without cke_low neither PDE nor PDX is issued.
+  task automatic clock_case(string what, int target, bit cke_low, int pde_slot, int pdx_slot,
+                            int expected);
+    int errors_before;
+    errors_before = model_errors;
+    if (cke_low) put(pde_slot, CMD_PDE);
+    step();
+    clkc_req <= 1'b1;
+    clkc_sel <= CLK_SEL[target];
+    step();
+    clkc_req <= 1'b0;
+    if (cke_low) put(pdx_slot, CMD_PDX);
+    step();
+    idle(8);
+    `FAIL_IF(model_errors - errors_before != expected,
+             $sformatf("%s gave %0d model errors, expected %0d", what,
+                       model_errors - errors_before, expected))
+    `FAIL_IF(u_clkc.sel_code !== CLK_SEL[target], $sformatf("%s left clock select 0x%02h", what,
+                                                            u_clkc.sel_code))
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -236,6 +263,7 @@ module tb_chan_model;
 
     clear_slots();
     clkc_req         = 1'b0;
+    clkc_sel         = CLK_SEL[POINT];
     rst_n            = 1'b0;
     phy_dram_reset_n = 1'b0;
     phy_dly_req      = 1'b0;
@@ -326,6 +354,17 @@ module tb_chan_model;
     u_chan.set_dly_delay(1, 3);
     dly_access(1'b0, 5, 8'h00, code);
     `FAIL_IF(code !== DLY_CODE[POINT][5], $sformatf("delay code 5 read 0x%02h after reset", code))
+
+    // Clock changes inside and just outside tCKELCK and tCKCKEH. At point 0
+    // tCKELCK is 8 CK, at point 1 it is 5, and tCKCKEH is 3 at both.
+    u_clkc.set_default(ANSWER_ACK, 0.0);
+    idle(4);
+    clock_case("clock change 7 CK after PDE at point 0", 1, 1'b1, 1, 3, 1);
+    clock_case("PDX 2 CK after the clock change to point 0", 0, 1'b1, 0, 2, 1);
+    clock_case("clock change 8 CK after PDE, PDX 3 CK after it", 1, 1'b1, 0, 3, 0);
+    clock_case("clock change 5 CK after PDE at point 1, PDX 3 CK after it", 0, 1'b1, 3, 3, 0);
+    clock_case("clock change with CKE high", 1, 1'b0, 0, 0, 1);
+    clock_case("clock change back to point 0", 0, 1'b1, 3, 3, 0);
 
     // Result
     `FAIL_IF(clkc_errors != 0, $sformatf("clock model reported %0d errors", clkc_errors))
