@@ -525,8 +525,9 @@ endtask
 // ---------------------------------------------------------------------------
 // Overhead runs from the request, or from the last data beat of the drained
 // work when later, to the first address handshake after resume. Minimum
-// gaps between the sequence's own commands, tFC after the switch and the
-// PMIC and clock handshakes are taken out, cycle by cycle.
+// gaps between the sequence's own commands, tFC after the switch, the PMIC
+// and clock handshakes and the DRAM's settling around the clock change are
+// taken out, cycle by cycle.
 localparam real OVERHEAD_TARGET = 64.0;
 
 typedef struct {
@@ -557,6 +558,14 @@ function automatic real covered(span_t spans[$], real low, real high);
     end
   end
   return total;
+endfunction
+
+// tCKELCK and tCKCKEH waits of both channels, as their models time them
+function automatic void add_settle_spans(ref span_t spans[$]);
+  for (int i = 0; i < g_inst[0].u_chan.settle_size(); i++)
+  add_span(spans, g_inst[0].u_chan.settle_log[i].from_ps, g_inst[0].u_chan.settle_log[i].to_ps);
+  for (int i = 0; i < g_inst[1].u_chan.settle_size(); i++)
+  add_span(spans, g_inst[1].u_chan.settle_log[i].from_ps, g_inst[1].u_chan.settle_log[i].to_ps);
 endfunction
 
 function automatic bit all_bank_command(int cmd);
@@ -608,6 +617,7 @@ function automatic real overhead_of(int inst, real start_ps, real end_ps, int ta
   foreach (u_clkc.served[i])
   if (u_clkc.served[i].answer_ps >= 0.0)
     add_span(spans, u_clkc.served[i].request_ps, u_clkc.served[i].answer_ps);
+  add_settle_spans(spans);
 
   // Uncovered share of every cycle in the window
   for (int i = 1; i < edge_log.size(); i++) begin
