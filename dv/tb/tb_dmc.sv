@@ -910,6 +910,7 @@ module tb_dmc;
   `include "lx_tests_power.svh"
   `include "lx_tests_standalone.svh"
   `include "lx_tests_corners.svh"
+  `include "lx_tests_clock.svh"
 
   // Each test runs in a process of its own, because Verilator inlines every
   // task into its caller and a single process calling all the tests became
@@ -985,6 +986,7 @@ module tb_dmc;
   `LX_TEST("dvfs_standalone_abort", test_dvfs_standalone_abort())
   `LX_TEST("fw_mr_x4",              test_fw_mr_x4())
   `LX_TEST("power_reset",           test_power_reset())
+  `LX_TEST("dvfs_fast_clock",       test_dvfs_fast_clock())
 
 `undef LX_TEST
 
