@@ -104,12 +104,22 @@ gap seen.
    Data bus                      No CK on which a read and a write would both drive DQ
    Reset                         No command while the reset pin is low, PDX first after
                                  its release
+   Clock change                  CKE low from a PDE for tCKELCK of the old clock before a
+                                 clock change, and tCKCKEH of the new clock from the change
+                                 to the next PDX
    ============================  ===========================================================
 
 The rule that REFPB of bank b keeps away any command to bank b for tRFCpb is
 applied to ACT, RD, WR, PRE and REFPB of that bank and to every all-bank command
 (PREA, REFAB, SRE, MRW and MRR). PRE of any bank holds REFAB, SRE, MRW and MRR
 for tRPpb.
+
+The clock-controller model changes the period only at a rising edge, so the
+change instant is the first rising edge of the new period. Both gaps are
+counted in CK at the pins, and the PHY command delay that firmware adds to
+T_CKELCK is not part of the check. A clock change while CKE is high (active
+or self-refresh) is also a violation. A change while the reset pin is low is
+not checked.
 
 1.4 Write and read data
 -----------------------
@@ -216,6 +226,11 @@ consecutive pairs that both start inside the window. This is the DRAM's share
 of a change sequence, REFAB catch-up and tFC included, and the overhead
 measurement subtracts it.
 
+The trace also records the settling waits of every clock change in
+``settle_log``, with ``settle_size()`` entries. One runs from the last PDE to
+the change and the other from the change to the next PDX, each cut off at
+tCKELCK or tCKCKEH.
+
 1.10 Control functions
 ----------------------
 
@@ -288,11 +303,18 @@ listed below.
    tSR         15      3     24          12          6          3
    tXSR        287.5   2     460         230         115        58
    tFC         250     0     400         200         100        50
+   tCKELCK     5       5     8           5           5          5
+   tCKCKEH     1.75    3     3           3           3          3
    RL          \-      \-    28          14          10         6
    WL          \-      \-    14          8           6          4
    PHY_RL      \-      \-    3           3           2          2
    tREFI       3904    0     1561        780         390        195
    ==========  ======  ====  ==========  ==========  =========  =========
+
+Firmware writes T_CKELCK as tCKELCK plus the PHY command delay of 8 CK
+(``PHY_CMD_DELAY_CK``), which is the lead of two cycles that the channel
+model's command path has over its write data (``PHY_CMD_LEAD``). The four
+tables therefore hold 16, 13, 13 and 13. T_CKCKEH holds tCKCKEH as listed.
 
 2.2 Codes and mode registers
 ----------------------------
@@ -354,12 +376,12 @@ Each request takes the next planned answer from ``push_answer(kind, delay_ns,
 late)``, or the default of ``set_default(kind, delay_ns)`` (ack after 2000 ns)
 when none is planned. The answer kinds are ``ANSWER_ACK``, ``ANSWER_NACK`` and
 ``ANSWER_NONE``. An ack sets ``vcode`` to the requested code. The answer is
-held until the request falls and released 5 ns later. A request withdrawn
-before its answer gets none and leaves the code unchanged, unless the plan is
-marked late. A late answer is given at its delay whatever the request does. A
-late ack applies the code, and a late answer that finds the request low is held
-for 200 ns (``set_late_hold``). A code that belongs to no point and a change of
-``vsel`` while the request waits are violations.
+held until the request falls and released 5 ns later (``set_release``). A
+request withdrawn before its answer gets none and leaves the code unchanged,
+unless the plan is marked late. A late answer is given at its delay whatever
+the request does. A late ack applies the code, and a late answer that finds
+the request low is held for 200 ns (``set_late_hold``). A code that belongs
+to no point and a change of ``vsel`` while the request waits are violations.
 
 With the speed check on (the default, ``set_clock_check``), a clock period
 shorter than the fastest clock the present code allows is reported once per
@@ -404,7 +426,9 @@ The models leave out the behaviour below.
   named by the write select.
 * Only read data is corrupted by wrong delay codes. Write data is stored as
   received.
-* The PHY command delay, the CA encoding, ODT, ZQ calibration and training are
-  not modelled, and no rule outside the command timing rules is checked.
+* Commands are timed at the pins. The PHY command delay shows only in the
+  write-data lead and in T_CKELCK.
+* The CA encoding, ODT, ZQ calibration and training are not modelled, and no
+  rule outside the command timing and clock-change rules is checked.
 * CK are counted in 32 bits, which covers about 1.3 s of simulated time at
   3200 MT/s.
