@@ -621,8 +621,11 @@ module lx_fsc_chg
       settled        <= state_d == state;
       index          <= index_d;
       load_req       <= load_start;
-      counters_clear <= load_finish;
       ref_restart    <= load_finish;
+
+      // Counters restart one cycle after the load request, as soon as the new
+      // set is active, so that the bank hold-off runs during the code writes
+      counters_clear <= load_req;
 
       // Timers
       if (wait_load) begin
