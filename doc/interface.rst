@@ -406,8 +406,9 @@ Eight delay codes of eight bits sit in the PHY, indexed lane x 4 + kind (kind
 raises ``phy_dly_ack`` for one cycle, with ``phy_dly_rdata`` valid in that cycle
 for a read. The next request can follow in the cycle after the acknowledge,
 with ``phy_dly_req`` still high. The codes of the active point are written at initialization and at
-the load step of every change. A PHY whose codes are not those of the point
-whose clock runs returns corrupted read data.
+the load step of every change, the CA codes (indices 0 and 4) first and the
+others in index order. A PHY whose codes are not those of the point whose
+clock runs returns corrupted read data.
 
 5. Scheduling
 =============
@@ -756,13 +757,15 @@ instance then runs these steps.
    clock for a speed-up, or changes the clock and then lowers the voltage for a
    slow-down. A change to the current point skips both. It then sends go or
    abort.
-7. After go: load the target's timing set and delay codes and restart the
-   refresh interval with the debt carried. PDX then waits tCKE and SRX tSR of
-   the new set from the load, besides their gaps from PDE and SRE.
-8. PDX, SRX, the target's switch list and the descriptor register with both
-   selects on the new set, then wait tFC.
-9. Resume admission. The follower reports done, and the leader acknowledges the
-   request with result done.
+7. After go: load the target's timing set, start writing its delay codes
+   (section 4.6) and restart the refresh interval with the debt carried. PDX
+   then waits tCKE and SRX tSR of the new set from the load, besides their
+   gaps from PDE and SRE.
+8. Once the CA codes of both lanes are written: PDX, SRX, the target's switch
+   list and the descriptor register with both selects on the new set, then
+   wait tFC. The other six codes are written meanwhile.
+9. Resume admission once all eight codes are written. The follower reports
+   done, and the leader acknowledges the request with result done.
 
 The DRAM needs settling time on both sides of a clock change, which the
 instance that talks to the clock controller keeps. A PDE issued in slot p of

@@ -256,6 +256,7 @@ module lx_fsc
       .drained_i       (drained),
       .pwr_state_i     (seq.pwr_state),
       .catchup_done_i  (seq.ref_catchup_done),
+      .load_ca_done_i  (seq.load_ca_done),
       .load_done_i     (seq.load_done),
       .tab_tck_i       (seq.tab.tck_ps),
       .tab_pmic_i      (seq.tab.pmic_code),

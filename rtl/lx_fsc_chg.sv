@@ -38,6 +38,7 @@ module lx_fsc_chg
     input logic                    drained_i,
     input lx_pwr_e                 pwr_state_i,
     input logic                    catchup_done_i,
+    input logic                    load_ca_done_i,
     input logic                    load_done_i,
     input logic    [ TCK_PS_W-1:0] tab_tck_i,
     input logic    [          7:0] tab_pmic_i,
@@ -173,6 +174,7 @@ module lx_fsc_chg
   logic            [          1:0] hs_done;
   logic                            hs_step;
   logic                            load_req;
+  logic                            codes_loading;
   logic                            counters_clear;
   logic                            ref_restart;
   lx_dvfs_result_e                 last_result;
@@ -436,8 +438,9 @@ module lx_fsc_chg
       // -----------------------------------------------------------------------
       // After go
       // -----------------------------------------------------------------------
+      // Only the CA codes are awaited here. Resume waits for the rest.
       S_LOAD: begin
-        if (load_done_i) begin
+        if (load_ca_done_i) begin
           state_d     = S_PDX;
           load_finish = 1'b1;
         end
@@ -476,7 +479,7 @@ module lx_fsc_chg
       end
 
       S_TFC: begin
-        if (wait_zero) begin
+        if (wait_zero && !codes_loading) begin
           resume = 1'b1;
           if (is_leader) begin
             state_d = S_DONE;
@@ -611,6 +614,7 @@ module lx_fsc_chg
       hs_done        <= '0;
       hs_step        <= 1'b0;
       load_req       <= 1'b0;
+      codes_loading  <= 1'b0;
       counters_clear <= 1'b0;
       ref_restart    <= 1'b0;
       last_result    <= DVFS_NONE;
@@ -626,6 +630,8 @@ module lx_fsc_chg
       // Counters restart one cycle after the load request, as soon as the new
       // set is active, so that the bank hold-off runs during the code writes
       counters_clear <= load_req;
+      if (load_start) codes_loading <= 1'b1;
+      else if (load_done_i) codes_loading <= 1'b0;
 
       // Timers
       if (wait_load) begin

@@ -146,6 +146,7 @@ module lx_optab
       .load_point_i(seq.load_point),
       .code_point_o(code_point),
       .codes_i     (load_codes),
+      .ca_done_o   (seq.load_ca_done),
       .load_done_o (seq.load_done),
       .fw_go_i     (dly_go),
       .fw_write_i  (dly_write),

@@ -13,6 +13,7 @@ module lx_optab_dly
     input  logic [POINT_W-1:0]             load_point_i,
     output logic [POINT_W-1:0]             code_point_o,
     input  logic [NUM_DLY-1:0][CODE_W-1:0] codes_i,
+    output logic                           ca_done_o,
     output logic                           load_done_o,
 
     // Firmware access
@@ -38,7 +39,22 @@ module lx_optab_dly
     DLY_FW
   } dly_state_e;
 
-  localparam logic [DLY_IDX_W-1:0] LAST_IDX = DLY_IDX_W'(NUM_DLY - 1);
+  localparam logic [DLY_IDX_W-1:0] LAST_STEP = DLY_IDX_W'(NUM_DLY - 1);
+
+  // The CA codes of both lanes are written first, so that the sequencer can
+  // leave self-refresh at the new point while the data-lane codes follow
+  localparam int NUM_CA = 2;
+  localparam logic [DLY_IDX_W-1:0] CA_LAST_STEP = DLY_IDX_W'(NUM_CA - 1);
+  localparam logic [DLY_IDX_W-1:0] LOAD_ORDER[NUM_DLY] = '{
+      DLY_IDX_W'(0),
+      DLY_IDX_W'(4),
+      DLY_IDX_W'(1),
+      DLY_IDX_W'(2),
+      DLY_IDX_W'(3),
+      DLY_IDX_W'(5),
+      DLY_IDX_W'(6),
+      DLY_IDX_W'(7)
+  };
 
   dly_state_e                 state;
   logic                       load_pending;
@@ -47,31 +63,37 @@ module lx_optab_dly
   logic                       req;
   logic                       we;
   logic       [DLY_IDX_W-1:0] idx;
+  logic       [DLY_IDX_W-1:0] step;
   logic       [   CODE_W-1:0] wdata;
   logic       [   CODE_W-1:0] rdata;
   logic                       load_start;
   logic                       fw_start;
+  logic                       ca_ack;
   logic                       last_ack;
   logic                       next_req;
+  logic       [DLY_IDX_W-1:0] next_step;
   logic       [DLY_IDX_W-1:0] next_idx;
   logic       [   CODE_W-1:0] next_wdata;
 
   // The load wins over a waiting firmware access, never over one in flight
   assign load_start   = (state == DLY_IDLE) && (load_i || load_pending);
   assign fw_start     = (state == DLY_IDLE) && !load_start && fw_pending;
-  assign last_ack     = (state == DLY_LOAD) && dly_ack_i && (idx == LAST_IDX);
+  assign ca_ack       = (state == DLY_LOAD) && dly_ack_i && (step == CA_LAST_STEP);
+  assign last_ack     = (state == DLY_LOAD) && dly_ack_i && (step == LAST_STEP);
   assign code_point_o = load_i ? load_point_i : code_point;
 
   // In the ack cycle the port already shows the next request, so the PHY
   // interface register can present it without a gap
   always_comb begin
     next_req   = req;
+    next_step  = step;
     next_idx   = idx;
     next_wdata = wdata;
     if (dly_ack_i && state == DLY_LOAD) begin
       next_req   = !last_ack;
-      next_idx   = idx + 1'b1;
-      next_wdata = codes_i[idx+1'b1];
+      next_step  = step + 1'b1;
+      next_idx   = LOAD_ORDER[next_step];
+      next_wdata = codes_i[next_idx];
     end
     if (dly_ack_i && state == DLY_FW) begin
       next_req = 1'b0;
@@ -87,6 +109,7 @@ module lx_optab_dly
       req          <= 1'b0;
       we           <= 1'b0;
       idx          <= '0;
+      step         <= '0;
       wdata        <= '0;
       rdata        <= '0;
     end else begin
@@ -103,8 +126,9 @@ module lx_optab_dly
         load_pending <= 1'b0;
         req          <= 1'b1;
         we           <= 1'b1;
-        idx          <= '0;
-        wdata        <= codes_i[0];
+        step         <= '0;
+        idx          <= LOAD_ORDER[0];
+        wdata        <= codes_i[LOAD_ORDER[0]];
       end else if (load_i) begin
         load_pending <= 1'b1;
       end
@@ -120,6 +144,7 @@ module lx_optab_dly
       // Acknowledge
       if (state == DLY_LOAD && dly_ack_i) begin
         req   <= next_req;
+        step  <= next_step;
         idx   <= next_idx;
         wdata <= next_wdata;
         if (last_ack) begin
@@ -136,6 +161,7 @@ module lx_optab_dly
     end
   end
 
+  assign ca_done_o   = ca_ack;
   assign load_done_o = last_ack;
   assign fw_busy_o   = fw_pending || (state == DLY_FW);
   assign fw_rdata_o  = rdata;

@@ -40,10 +40,11 @@ interface lx_seq_if;
   logic                            pm_wake;
 
   // Table load: load_req is a one-cycle pulse with load_point valid in that
-  // cycle, and load_done a one-cycle pulse once the timing set is active and
-  // all eight delay codes are written
+  // cycle. load_ca_done pulses once the timing set is active and the CA codes
+  // are written, and load_done once all eight delay codes are written.
   logic                            load_req;
   logic            [  POINT_W-1:0] load_point;
+  logic                            load_ca_done;
   logic                            load_done;
 
   // Shadow table of tab_point, read by the sequencer
@@ -99,6 +100,7 @@ interface lx_seq_if;
       output pm_wake,
       output load_req,
       output load_point,
+      input load_ca_done,
       input load_done,
       output tab_point,
       input tab,
@@ -159,6 +161,7 @@ interface lx_seq_if;
   modport optab(
       input load_req,
       input load_point,
+      output load_ca_done,
       output load_done,
       input tab_point,
       output tab,

@@ -23,6 +23,7 @@ module lx_fsc_formal
     input logic                    mrr_valid,
     input logic    [     MR_W-1:0] mrr_data,
     input logic                    ref_catchup_done,
+    input logic                    load_ca_done,
     input logic                    load_done,
     input logic                    fw_init_req,
     input logic    [  POINT_W-1:0] fw_boot_point,
@@ -62,6 +63,7 @@ module lx_fsc_formal
   assign seq.mrr_valid        = mrr_valid;
   assign seq.mrr_data         = mrr_data;
   assign seq.ref_catchup_done = ref_catchup_done;
+  assign seq.load_ca_done     = load_ca_done;
   assign seq.load_done        = load_done;
   assign seq.fw_init_req      = fw_init_req;
   assign seq.fw_boot_point    = fw_boot_point;

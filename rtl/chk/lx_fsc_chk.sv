@@ -42,6 +42,8 @@ module lx_fsc_chk
     input logic    [NUM_PORTS-1:0] port_busy,
     input logic                    phy_busy,
     input logic                    adm_stop,
+    input logic                    load_ca_done,
+    input logic                    load_done,
     input logic                    cmd_req,
     input lx_cmd_e                 cmd,
     input logic    [     MR_W-1:0] cmd_mr_addr,
@@ -234,6 +236,31 @@ module lx_fsc_chk
                      (same_point || (hs_done == 2'b11))))
   else $error("table loaded before every handshake succeeded");
 
+  // A change issues no command until the CA codes are written, and resumes
+  // admission only once every delay code is written
+  logic ca_open;
+  logic codes_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ca_open    <= 1'b0;
+      codes_open <= 1'b0;
+    end else begin
+      if (load_req && !init_busy) ca_open <= 1'b1;
+      else if (load_ca_done) ca_open <= 1'b0;
+      if (load_req && !init_busy) codes_open <= 1'b1;
+      else if (load_done) codes_open <= 1'b0;
+    end
+  end
+
+  a_cmd_after_ca :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_req && cmd_ack |-> !ca_open)
+  else $error("sequence command issued before the CA codes were written");
+
+  a_resume_after_codes :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(adm_stop) |-> !codes_open)
+  else $error("admission resumed before every delay code was written");
+
   // ---------------------------------------------------------------------------
   // Progress of a change
   // ---------------------------------------------------------------------------
@@ -354,6 +381,8 @@ bind lx_fsc lx_fsc_chk u_lx_fsc_chk (
     .port_busy     (seq.port_busy),
     .phy_busy      (seq.phy_busy),
     .adm_stop      (seq.adm_stop),
+    .load_ca_done  (seq.load_ca_done),
+    .load_done     (seq.load_done),
     .cmd_req       (seq.cmd_req),
     .cmd           (seq.cmd),
     .cmd_mr_addr   (seq.cmd_mr_addr),

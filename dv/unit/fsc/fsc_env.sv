@@ -26,6 +26,7 @@ module fsc_env
   bit          queue_full = 0;
   int          hold_at = -1;
   int unsigned load_cycles = 10;
+  int unsigned ca_cycles = 2;
   int unsigned wake_cycles = 3;
   int unsigned mrr_cycles = 4;
   string       name = "env";
@@ -54,32 +55,49 @@ module fsc_env
   // ---------------------------------------------------------------------------
   lx_timing_t active;
   int         load_left;
+  int         ca_left;
+  logic       ca_done;
   logic       load_done;
 
-  assign cfg.gcfg      = gcfg;
-  assign cfg.timing    = active;
-  assign seq.tab       = tables[seq.tab_point];
-  assign seq.load_done = load_done;
+  assign cfg.gcfg         = gcfg;
+  assign cfg.timing       = active;
+  assign seq.tab          = tables[seq.tab_point];
+  assign seq.load_ca_done = ca_done;
+  assign seq.load_done    = load_done;
 
+  // The CA codes are in ca_cycles after the request and the rest load_cycles
+  // after it
   always @(posedge clk) begin
     if (!rst_n) begin
       active    <= '0;
       load_left <= -1;
+      ca_left   <= -1;
+      ca_done   <= 1'b0;
       load_done <= 1'b0;
     end else begin
+      ca_done   <= 1'b0;
       load_done <= 1'b0;
       if (seq.load_req) begin
         if (load_left >= 0) fail("load requested during a load");
         active     <= tables[seq.load_point].timing;
         load_left  <= load_cycles;
+        ca_left    <= (ca_cycles < load_cycles) ? ca_cycles : load_cycles;
         load_cycle <= cycle;
         loads++;
         log.push_back($sformatf("LOAD %0d", seq.load_point));
-      end else if (load_left > 0) begin
-        load_left <= load_left - 1;
-      end else if (load_left == 0) begin
-        load_left <= -1;
-        load_done <= 1'b1;
+      end else begin
+        if (load_left > 0) begin
+          load_left <= load_left - 1;
+        end else if (load_left == 0) begin
+          load_left <= -1;
+          load_done <= 1'b1;
+        end
+        if (ca_left > 0) begin
+          ca_left <= ca_left - 1;
+        end else if (ca_left == 0) begin
+          ca_left <= -1;
+          ca_done <= 1'b1;
+        end
       end
       if (seq.counters_clear) clears++;
       if (seq.ref_restart) restarts++;
@@ -107,6 +125,16 @@ module fsc_env
       adm_stop_q <= seq.adm_stop;
       if (seq.adm_stop && !adm_stop_q) busy_left <= drain_cycles;
       else if (busy_left > 0) busy_left <= busy_left - 1;
+    end
+  end
+
+  // No command before the CA codes, and no resume before the last code
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (seq.cmd_req && seq.cmd_ack && (ca_left >= 0 || seq.load_req))
+        fail($sformatf("%s before the CA codes were written", seq.cmd.name()));
+      if (adm_stop_q && !seq.adm_stop && load_left >= 0)
+        fail("admission resumed before every delay code was written");
     end
   end
 

@@ -120,6 +120,8 @@ module tb_regs;
   logic [7:0] mr_data_seen;
   logic       mr_read_seen;
   int         load_dones;
+  int         ca_dones;
+  int         codes_at_ca;
 
   always @(posedge clk) begin
     if (seq.fw_init_req) begin
@@ -133,7 +135,19 @@ module tb_regs;
       mr_read_seen <= seq.fw_mr_read;
     end
     if (seq.load_done) load_dones++;
+    if (seq.load_ca_done) begin
+      ca_dones++;
+      codes_at_ca = dly_log.size();
+    end
   end
+
+  // A load writes the CA code (kind 0) of each lane first, then the other
+  // codes in index order
+  function automatic void push_load_order(ref string expected[$], input lx_point_t t);
+    for (int i = 0; i < NUM_DLY; i += 4) expected.push_back($sformatf("%0d %02h", i, t.dly[i]));
+    for (int i = 0; i < NUM_DLY; i++)
+    if (i % 4 != 0) expected.push_back($sformatf("%0d %02h", i, t.dly[i]));
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Header values
@@ -875,12 +889,15 @@ module tb_regs;
   endfunction
 
   task automatic load_table(input int point, input lx_point_t t);
-    string  expected[$];
+    string  expected   [$];
     int     earlier;
+    int     ca_earlier;
     int     waited;
     longint start;
     dly_log.delete();
-    earlier = load_dones;
+    earlier     = load_dones;
+    ca_earlier  = ca_dones;
+    codes_at_ca = -1;
     @(negedge clk);
     seq.load_point = 2'(point);
     seq.load_req   = 1'b1;
@@ -894,7 +911,13 @@ module tb_regs;
     check(load_dones == earlier + 1, $sformatf("no load done for table %0d", point));
     check(waited <= 2 * NUM_DLY + 2, $sformatf("load took %0d cycles", waited));
     check(cfg.timing == t.timing, $sformatf("active set later loading table %0d", point));
-    for (int i = 0; i < NUM_DLY; i++) expected.push_back($sformatf("%0d %02h", i, t.dly[i]));
+    check(ca_dones == ca_earlier + 1 && codes_at_ca == 2, $sformatf(
+          "table %0d: %0d CA done pulses, %0d codes written at the first",
+          point,
+          ca_dones - ca_earlier,
+          codes_at_ca
+          ));
+    push_load_order(expected, t);
     if (dly_log != expected) begin
       fail($sformatf("delay codes of table %0d", point));
       $display("  expected %p", expected);
@@ -936,7 +959,7 @@ module tb_regs;
     end
     check(load_dones == earlier + 1, "no load done behind DLYCMD");
     expected.push_back("2 96");
-    for (int i = 0; i < NUM_DLY; i++) expected.push_back($sformatf("%0d %02h", i, t.dly[i]));
+    push_load_order(expected, t);
     if (dly_log != expected) begin
       fail("delay codes of a load behind DLYCMD");
       $display("  expected %p", expected);
