@@ -86,7 +86,7 @@ The findings of the first review are listed below.
      - The overhead figure rested on a drain exclusion that the testbench could not observe
      - Serious
      - Overhead measured at the ports from the later of the request and the last drained data beat
-     - ``dvfs_overhead`` top test (fails on the idle slow-down, 65.5 cycles against 64, a listed miss)
+     - ``dvfs_overhead`` top test (see code review C19)
    * - R13
      - Six 64 x 128 arrays as flops would be about 100,000 cells
      - Serious
@@ -244,4 +244,14 @@ row says otherwise.
      - A standalone instance raises its first PMIC or clock request in the cycle it issues PDE. The specification gives no gap between PDE and a clock change, so a clock controller that answers within a cycle could change the clock as CKE falls. Found by ``dvfs_standalone_abort``
      - Moderate
      - Open. The gap and its figure belong in the specification first, then in the sequencer and the channel model
+     - Listed in the README's known issues
+   * - C19
+     - ``dvfs_overhead`` (seed 35) gave 65.0 and 65.5 cycles for the idle slow-down from point 0 to point 1, against 64. After go the sequencer waited for all eight delay codes, which take two cycles each at the PHY port, and the counter clear that followed the load held every command in the bank unit for four more cycles, so PDX reached the pins 26 cycles after go
+     - Serious
+     - The counters are cleared one cycle after the load request, once the new set is active, so the hold-off runs during the code writes. The CA codes of both lanes are written first, and PDX follows them while the six data-lane codes are written. Admission resumes only once all eight are in. The interface specification, sections 4.6 and 9.2, states the order. PDX now reaches the pins nine cycles after go
+     - ``dvfs_overhead`` top test, 48.0 and 48.5 cycles for that case and at most 48.5 over seeds 1 to 12. Assertions ``a_cmd_after_ca`` and ``a_resume_after_codes`` in the sequencer checker, and the fsc unit test's model, which flags a command before the CA codes or a resume before the last code. Both fired in the fsc unit test with either wait removed from the sequencer. The register unit test checks the load order and the CA pulse
+   * - C20
+     - The idle figures of ``dvfs_overhead`` count the PREA's wait for tRFCpb of a pull-in REFPB that was issued before the request, because the channel trace starts at the request and the first traced command gets no gap. On seed 35, 31 and 33 cycles pass from the request to the PREA, against about nine without that REFPB. Depending on where the request falls in the pull-in stream, the wait reaches 56 cycles at point 0. Found with ``+TRACE`` while the steps of a change were timed (testbench document, section 4.2)
+     - Moderate
+     - Open. The measurement belongs to the testbench, and its rules are left as they stand
      - Listed in the README's known issues
