@@ -644,6 +644,8 @@ task automatic late_reader(int inst, bit idle_case);
   if (idle_case) masters[inst][0].push(gen.make(1'b0));
 endtask
 
+localparam int TRACE_LEAD = 64;
+
 task automatic measure_change(int from, int target, bit loaded, ref real worst);
   real    start_ps;
   real    end_ps;
@@ -658,6 +660,11 @@ task automatic measure_change(int from, int target, bit loaded, ref real worst);
     chan_trace(inst, 1'b1);
     sre_time[inst].delete();
   end
+
+  // The trace starts a tRFCpb ahead of the request, so that a gap running
+  // from an earlier command into the window, a pull-in REFPB's above all, is
+  // taken out like any other
+  wait_cycles(TRACE_LEAD);
   fork
     expect_change(LEADER, target, DVFS_DONE, CAUSE_NONE);
     late_reader(LEADER, !loaded);
