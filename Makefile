@@ -20,8 +20,20 @@ UNITS        := $(notdir $(wildcard dv/unit/*))
 
 all: lint elab test
 
-# The test command of the README, run by CI
-ci: lint elab test top-dvfs_1000 regress formal mutants coverage
+# The test command of the README, run by CI. The coverage target runs every
+# unit and top-level test on its instrumented builds and fails if any fails,
+# so the plain test builds would only repeat those runs. The regression list
+# holds the run of top-dvfs_1000, so that it runs beside the other cases.
+ci: lint elab coverage regress formal mutants
+
+# Compiler cache, for the many builds of one tree and the mutant copies above
+# all. The generated headers are new on every build, so their times are not
+# checked.
+OBJCACHE                 ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR    := $(CURDIR)
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 
 # -----------------------------------------------------------------------------
 # Lint and elaboration
