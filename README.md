@@ -30,7 +30,7 @@ The features below are in the RTL.
 | `lx_phyif` | Write data alignment to WL and phase, masks, read tag FIFO with window, missing and unexpected data handling, delay-code port |
 | `lx_refresh` | Per-bank and all-bank refresh with postpone and pull-in limits and a rate multiplier, idle power-down and self-refresh |
 | `lx_optab` | APB4 registers, four operating-point tables, active set, status and interrupts |
-| `lx_fsc` | Initialization, firmware MR commands, frequency change with leader and follower, aborts and undo |
+| `lx_fsc` | Initialization, firmware MR commands, frequency change with leader and follower, aborts and undo, CKE-to-clock and clock-to-CKE waits, bounded waits for the follower, one-instance reset |
 | `lx_dmc` | Reset registered at the top and again in each unit, so every reset net stays within one unit. The top register holds the ready, valid, handshake, command and DRAM reset outputs low from the first edge in reset |
 
 ## Use
@@ -39,7 +39,7 @@ The commands below run from the repository root.
 
 | Command | What it does |
 |---|---|
-| `make ci` | The test command, as run by CI: `lint`, `elab`, `test`, `top-dvfs_1000`, `regress`, `formal`, `mutants` and `coverage` |
+| `make ci` | The test command, as run by CI: `lint`, `elab`, `coverage`, `regress`, `formal` and `mutants`. Every unit and top-level test runs once there, on the coverage builds, and the regression list holds the run of `top-dvfs_1000` |
 | `make lint` | Verilator `-Wall` and slang on the shipped file list |
 | `make elab` | Yosys elaboration, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | Unit testbenches and the top-level tests, the latter run in parallel on one build (`make top-<name>` runs one) |
@@ -151,7 +151,7 @@ Each names the make target that measured it.
 | Random 64-byte reads, three ports, eight banks, 3200 MT/s, refresh on | at least 70 % | 79.1 %, mean ACT gap 20.2 CK | `make top-util_rd` |
 | 2:1 read-write mix | at least 60 % | 70.6 %, mean ACT gap 22.1 CK | `make top-util_mix` |
 | Sequential streams | at least 90 % | 99.0 % | `make top-util_seq` |
-| Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 8.2 to 48.5 cycles on seed 35, at most 48.5 over seeds 1 to 12 | `make top-dvfs_overhead` |
+| Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 9.0 to 17.5 cycles on seed 35, at most 17.5 over seeds 1 to 6 | `make top-dvfs_overhead` |
 | 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,627 and 29,862 reads, 29,397 and 29,178 writes checked on the two instances, no error | `make top-dvfs_1000` |
 | Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | on an earlier revision with the earlier input delays (100 ps minimum on an ideal clock): 3,444 cells, +675.0 ps setup, +8.2 ps hold, 7,207 um, 0 violations | `make pnr PNR_UNITS=lx_refresh_flat` |
 | Layout of `lx_fsc`, same figures | no negative slack, no DRC | on an earlier revision with the earlier input delays: 3,988 cells, +571.9 ps setup, +12.8 ps hold, 14,130 um, 0 violations | `make pnr PNR_UNITS=lx_fsc_flat` |
@@ -180,7 +180,7 @@ without failing it.
 
 | Item | Reason |
 |---|---|
-| Overhead of an idle change | In the idle cases of `dvfs_overhead` the PREA is requested six cycles after the request and then waits for tRFCpb of a pull-in REFPB issued just before the request, so 31 to 33 of the 38 to 48.5 cycles pass before the PREA. That REFPB is not in the channel trace, so the testbench counts the wait as controller overhead (testbench document, section 4.2). Depending on where the request falls in the pull-in stream, the wait can reach tRFCpb, 56 cycles at point 0 |
+| Refresh at the start of a change | A pull-in REFPB whose request was raised before a change starts can still be issued after the change's PREA, although the interface specification (section 9.2) allows only urgent refresh and the catch-up from the start of a change. It holds the catch-up REFAB back by tRFCpb. The overhead measurement takes that wait out as a DRAM wait, so the figure does not show it. Found by reading the trace of `dvfs_overhead` and not yet fixed in the refresh unit |
 | `power_bursty` seed 182 fails in `make regress` | After idle gap 22 of instance 1, STATE reads POWER 1 (power-down) while the channel model is active before and after the read. The trace shows a PDE at the pins 2.5 ns before the check and a PDX 12.5 ns after it, so the controller entered power-down for five cycles as a burst arrived. The check takes the channel as still when its own view of the power state is the same before and after the register read, and that view lags the pins, so the case is most likely a race in the check. It was found on the revision with the bank changes of code review C13 to C15 and has not been fixed |
 | Cover points never hit | `make coverage` is part of `make ci` and meets the line and branch targets, but seven cover-group bins of command slots are never hit: PDE and PDX in slots 1 to 3 and SRX in slot 2. The specification allows each of them. An exit raced with its entry reaches the pins at least 9 CK after the entry, so tCKE and tSR hold it only at 3200 MT/s, and these bins need a raced PDE or SRE there (testbench document, section 5.5). They are listed in `dv/tests/cases/known_issues.txt`, so the target reports them without failing, and it fails once one of them is hit so that the list is kept current |
 | Hold at the fast corner | The synthesized block misses hold by 55.0 ps where AXI write data enters a register-file macro straight from the block's inputs, against the macro's 50 ps hold time. Before placement the clock is ideal, so the input's minimum delay of 20 ps is all the delay the path has. `make synth` repairs setup only. In the layout of one port the flow repaired these paths with 720 hold buffers before routing, and after detailed routing they miss by 18.3 ps (see Layout) |
@@ -189,7 +189,6 @@ without failing it.
 | Scheduler waits | An urgent entry of the other direction waits while an aged entry holds the mode, as the interface specification, section 5, states. The bounds of that section rest on an assumed slack of 1,024 cycles, which has not been derived. The slot arbiter's pass turn (code review C15) was found by reading the arbiter and has not been reproduced in simulation, and the pipeline model checks it with a limit of two losses where the RTL uses four |
 | Late bank candidate | A candidate that changes in the cycle before a due row-hit read delays it by two cycles (24 CK instead of 16). The bank unit test therefore measures its row-hit gaps only after twice the age cap |
 | Refresh margin at x4 | The urgency margin of section 6.1 is 14 units at x4 and 3200 MT/s and 19 at x4 and 400 MT/s, so little or no postponement is left at x4 unless POSTPONE is raised. The margin also counts a change's self-refresh exit, which the catch-up already covers |
-| Unbounded waits in a change | After go the leader waits for the follower's done with no limit, because the specification lets a late done complete the change. The sequence steps have no timeout of their own, and `a_step_bound` in the sequencer checker catches a stalled step in simulation only |
-| Clock change at PDE | A standalone instance raises its first PMIC or clock request in the cycle it issues PDE, and a leader raises it as soon as both instances are parked. The specification orders the steps but gives no gap between the PDE and a clock change, so a clock controller that answers within a cycle could change the clock as CKE falls. `dvfs_standalone_abort` allows the request from the cycle of the PDE on |
-| Test limits | `dvfs_park_abort` accepts an SRE after the abort as the parking step if it reaches the pins within the follower's measured reaction time plus one cycle, so it is loose by up to that time (12 cycles on its seed), and its seed meets only two such cases. `fw_mr_x4` treats a firmware MR command as hung after 20,000 cycles, a limit of the testbench because the specification gives none. The interrupt pins are checked through reset only in `power_reset` |
+| Unbounded waits in a change | The leader's waits for the follower's park and done are bounded by TO_PEER, but a TO_PEER of zero never expires, as the specification states. The sequence steps have no timeout of their own, and `a_step_bound` in the sequencer checker catches a stalled step in simulation only |
+| Test limits | `dvfs_park_abort` accepts an SRE after the abort as the parking step if it reaches the pins within the follower's measured reaction time plus one cycle, so it is loose by up to that time (12 cycles on its seed), and its seed meets only two such cases. `fw_mr_x4` treats a firmware MR command as hung after 20,000 cycles, a limit of the testbench because the specification gives none. The interrupt pins are checked through reset only in `power_reset`. The clock-controller model raises its acknowledge up to one cycle before the first period of the new clock, while the specification wants the clock stable at the acknowledge. The sequencer's synchronizer hides this, and the channel model checks tCKCKEH from the first edge of the new period |
 | Mutant table | The old text of M14 is on two lines of `rtl/lx_fsc_chg.sv`, so `run.sh` applies that row only at its own line number and reports an error once an edit moves it. Rows with unique text are found again by their text, nearest line first |
