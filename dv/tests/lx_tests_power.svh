@@ -119,16 +119,33 @@ task automatic set_power_regs(int inst, int pd_idle, bit sr_enable, int sr_idle)
   reg_write(inst, REG_SRCTL, {sr_enable, 7'h0, 24'(sr_idle)});
 endtask
 
-// STATE.POWER against the channel, when the channel holds still over the read
+// STATE.POWER must name a state that the channel held at the pins during the
+// read, from the cycle before its setup phase to the cycle at whose end PRDATA
+// is sampled. The channel model takes a command at the edge that closes its
+// cycle, so at that edge its state is read only between edges, once every
+// process of the edge has run.
 task automatic check_state_power(int inst, string what);
   bit      [31:0] state;
-  lx_pwr_e        held;
-  held = chan_power[inst];
+  bit      [ 3:0] held;
+  int             log_from;
+  lx_pwr_e        seen;
+  string          names;
+  @(negedge clk);
+  held     = 4'b0001 << chan_power[inst];
+  log_from = power_steps[inst].size();
   reg_read(inst, REG_STATE, state);
-  if (chan_power[inst] != held) return;
-  if (state[7:6] != 2'(held))
-    lx_error($sformatf(
-             "i%0d %s: STATE.POWER %0d, channel in %s", inst, what, state[7:6], held.name()));
+  @(negedge clk);
+  held |= 4'b0001 << chan_power[inst];
+  for (int i = log_from; i < power_steps[inst].size(); i++)
+    held |= 4'b0001 << power_steps[inst][i].state;
+  if (held[state[7:6]]) return;
+
+  names = "";
+  for (int s = 0; s < 4; s++) begin
+    seen = lx_pwr_e'(s);
+    if (held[s]) names = {names, " ", seen.name()};
+  end
+  lx_error($sformatf("i%0d %s: STATE.POWER %0d, channel in%s", inst, what, state[7:6], names));
 endtask
 
 // One 64-byte burst presented without waiting for it
