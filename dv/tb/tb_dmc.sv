@@ -985,6 +985,7 @@ module tb_dmc;
   `LX_TEST("dvfs_standalone_abort", test_dvfs_standalone_abort())
   `LX_TEST("fw_mr_x4",              test_fw_mr_x4())
   `LX_TEST("power_reset",           test_power_reset())
+  `LX_TEST("power_slots",           test_power_slots())
 
 `undef LX_TEST
 

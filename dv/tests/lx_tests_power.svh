@@ -733,3 +733,205 @@ task automatic test_power_refresh_limits();
     if (load_max >= urgent_debt - DEBT_SLACK) lx_cover($sformatf("postpone_load_rate%0d", rates[r]));
   end
 endtask
+
+// ---------------------------------------------------------------------------
+// power_slots: power-state commands past slot 0
+// ---------------------------------------------------------------------------
+// The team's tables hold tCKE, tSR and tMRW to whole cycles at 3200 MT/s, so
+// a PDX, SRX or PDE that waits for one of them stays in the slot of the
+// command it waits for. Each pass loads table 0 with the three gaps a number
+// of CK past whole cycles. tCKE and tSR are long enough that an address
+// presented once the entry is seen at the pins still finds the exit held, and
+// tMRW is longer than the controller takes from an MRW to the next PDE.
+localparam int SLOT_EXIT_CYCLES = 12;
+localparam int SLOT_MRW_CYCLES = 20;
+localparam int SLOT_REPEATS = 4;
+localparam int SLOT_SR_IDLE = 300;
+localparam int SLOT_ENTRY_LIMIT = 2000;
+localparam int SLOT_PULL_IN = 8;
+localparam int SLOT_ROW = 21;
+
+longint slot_hits[NUM_INST][16][NUM_PHASES];
+
+always @(posedge clk) begin
+  if (env_ready && rst_n === 1'b1) begin
+    for (int inst = 0; inst < NUM_INST; inst++)
+    for (int phase = 0; phase < NUM_PHASES; phase++)
+    if (phy_cmd[inst][phase] != 4'(CMD_NOP)) slot_hits[inst][phy_cmd[inst][phase]][phase]++;
+  end
+end
+
+function automatic void slot_clear();
+  for (int inst = 0; inst < NUM_INST; inst++)
+  for (int code = 0; code < 16; code++)
+  for (int phase = 0; phase < NUM_PHASES; phase++) slot_hits[inst][code][phase] = 0;
+endfunction
+
+// Cycle and slot of the next command of a kind at the leader's pins, -1 when
+// none comes within the limit
+task automatic wait_slot_command(lx_cmd_e cmd, int limit, output longint at, output int slot);
+  longint from = cycle;
+  at   = -1;
+  slot = -1;
+  while (cycle - from <= limit) begin
+    @(posedge clk);
+    for (int phase = NUM_PHASES - 1; phase >= 0; phase--)
+    if (phy_cmd[LEADER][phase] == 4'(cmd)) begin
+      at   = cycle;
+      slot = phase;
+    end
+    if (at >= 0) return;
+  end
+endtask
+
+function automatic bit [AXI_ADDR_W-1:0] slot_address(int index);
+  lx_traffic gen = new();
+  return gen.block_address(SLOT_ROW, index % NUM_BANKS, index / NUM_BANKS);
+endfunction
+
+// A block is written, the entry awaited at the pins, and the block read back
+// at once, so the exit waits for tCKE or tSR
+task automatic slot_wake(bit self_refresh, int skew, int round);
+  lx_cmd_e   entry_cmd = self_refresh ? CMD_SRE : CMD_PDE;
+  lx_cmd_e   exit_cmd = self_refresh ? CMD_SRX : CMD_PDX;
+  int        limit = self_refresh ? SLOT_SR_IDLE + SLOT_ENTRY_LIMIT : SLOT_ENTRY_LIMIT;
+  int        index = 8 * skew + round;
+  longint    entry;
+  longint    exit_at;
+  int        entry_slot;
+  int        exit_slot;
+  lx_axi_txn txn;
+  string     what;
+  what = $sformatf("%s with skew %0d, round %0d", entry_cmd.name(), skew, round);
+  txn  = block_burst(LEADER, round % NUM_PORTS, 1'b1, slot_address(index));
+  wait_idle(2'b01);
+  wait_slot_command(entry_cmd, limit, entry, entry_slot);
+  if (entry < 0) begin
+    lx_error($sformatf("%s: no entry within %0d cycles", what, limit));
+    return;
+  end
+
+  txn = block_burst(LEADER, (round + 1) % NUM_PORTS, 1'b0, slot_address(index));
+  wait_slot_command(exit_cmd, PWR_WAKE_LIMIT, exit_at, exit_slot);
+  if (exit_at < 0)
+    lx_error($sformatf("%s: no %s within %0d cycles", what, exit_cmd.name(), PWR_WAKE_LIMIT));
+  else
+    $display(
+        "power_slots: %s in slot %0d, %s %0d CK later in slot %0d",
+        what,
+        entry_slot,
+        exit_cmd.name(),
+        NUM_PHASES * (exit_at - entry) + exit_slot - entry_slot,
+        exit_slot
+    );
+  wait_idle(2'b01);
+endtask
+
+// A firmware MRW wakes power-down, and with PD_IDLE at one cycle the next
+// PDE waits for tMRW
+task automatic slot_mrw(int skew, int round);
+  longint            mrw_at;
+  longint            pde_at = -1;
+  int                mrw_slot;
+  int                pde_slot;
+  logic   [MR_W-1:0] value;
+  string             what;
+  what  = $sformatf("MRW with skew %0d, round %0d", skew, round);
+  value = MR_W'(8'h60 + 8 * skew + round);
+  wait_power(LEADER, PWR_PD, 2000, what);
+  check_state_power(LEADER, what);
+  fork
+    mr_command(LEADER, 1'b0, FREE_MR, value);
+    begin
+      wait_slot_command(CMD_MRW, SLOT_ENTRY_LIMIT, mrw_at, mrw_slot);
+      if (mrw_at >= 0) wait_slot_command(CMD_PDE, SLOT_ENTRY_LIMIT, pde_at, pde_slot);
+    end
+  join
+  if (mrw_at < 0 || pde_at < 0) begin
+    lx_error($sformatf("%s: no MRW or no PDE after it", what));
+    return;
+  end
+  $display("power_slots: %s in slot %0d, PDE %0d CK later in slot %0d", what, mrw_slot,
+           NUM_PHASES * (pde_at - mrw_at) + pde_slot - mrw_slot, pde_slot);
+endtask
+
+task automatic slot_pull_in(int skew);
+  longint from = cycle;
+  while (chan_debt[LEADER] > -SLOT_PULL_IN) begin
+    if (cycle - from > SLOT_ENTRY_LIMIT) begin
+      lx_error($sformatf(
+               "skew %0d: debt %0d after %0d idle cycles, pull-in to %0d expected",
+               skew,
+               chan_debt[LEADER],
+               SLOT_ENTRY_LIMIT,
+               -SLOT_PULL_IN
+               ));
+      return;
+    end
+    @(posedge clk);
+  end
+endtask
+
+task automatic slot_pass(int skew);
+  lx_traffic gen = new();
+  int        exit_gap = SLOT_EXIT_CYCLES * NUM_PHASES + skew;
+  int        mrw_gap = SLOT_MRW_CYCLES * NUM_PHASES + skew;
+
+  // Table 0 with the skewed gaps, loaded by a change to the running point
+  set_power_regs(LEADER, 0, 1'b0, 0);
+  reg_write(LEADER, fws[LEADER].table_address(0, 4 * TIX_CKE), 32'(exit_gap));
+  reg_write(LEADER, fws[LEADER].table_address(0, 4 * TIX_SR), 32'(exit_gap));
+  reg_write(LEADER, fws[LEADER].table_address(0, 4 * TIX_MRW), 32'(mrw_gap));
+  expect_change(LEADER, 0, DVFS_DONE, CAUSE_NONE);
+  gen.row_count = 4;
+  run_ports(LEADER, gen, 10);
+  wait_idle(2'b01);
+
+  // Power-down left within tCKE
+  set_power_regs(LEADER, PWR_PD_IDLE, 1'b0, 0);
+  for (int round = 0; round < SLOT_REPEATS; round++) slot_wake(1'b0, skew, round);
+
+  // Power-down entered within tMRW of an MRW. The debt is pulled in first,
+  // because a spare REFPB raised at the wake would stand between the MRW and
+  // the PDE.
+  set_power_regs(LEADER, 0, 1'b0, 0);
+  slot_pull_in(skew);
+  set_power_regs(LEADER, 1, 1'b0, 0);
+  for (int round = 0; round < SLOT_REPEATS; round++) slot_mrw(skew, round);
+
+  // Self-refresh left within tSR
+  set_power_regs(LEADER, PWR_PD_IDLE, 1'b1, SLOT_SR_IDLE);
+  for (int round = 0; round < SLOT_REPEATS; round++) slot_wake(1'b1, skew, 4 + round);
+endtask
+
+task automatic test_power_slots();
+  lx_traffic gen = new();
+  lx_cmd_e   kinds       [4] = '{CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX};
+  string     line;
+  start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
+  set_backpressure(LEADER, 100, 0);
+  slot_clear();
+  for (int skew = 0; skew < NUM_PHASES; skew++) slot_pass(skew);
+
+  // The team's table again, with traffic
+  set_power_regs(LEADER, 0, 1'b0, 0);
+  fws[LEADER].write_table(0);
+  expect_change(LEADER, 0, DVFS_DONE, CAUSE_NONE);
+  run_ports(LEADER, gen, 20);
+  wait_idle(2'b01);
+
+  // Counts at the pins
+  foreach (kinds[k]) begin
+    line = "";
+    for (int phase = 0; phase < NUM_PHASES; phase++)
+    line = {line, $sformatf(" %0d", slot_hits[LEADER][kinds[k]][phase])};
+    $display("power_slots: %s in slots 0 to 3:%s", kinds[k].name(), line);
+    for (int phase = 1; phase < NUM_PHASES; phase++)
+    lx_cover($sformatf("%s_slot%0d", kinds[k].name(), phase), slot_hits[LEADER][kinds[k]][phase]);
+  end
+  for (int phase = 1; phase < NUM_PHASES; phase++) begin
+    if (slot_hits[LEADER][CMD_PDE][phase] == 0) lx_error($sformatf("no PDE in slot %0d", phase));
+    if (slot_hits[LEADER][CMD_PDX][phase] == 0) lx_error($sformatf("no PDX in slot %0d", phase));
+  end
+  if (slot_hits[LEADER][CMD_SRX][2] == 0) lx_error("no SRX in slot 2");
+endtask
