@@ -748,7 +748,7 @@ localparam int SLOT_MRW_CYCLES = 20;
 localparam int SLOT_REPEATS = 4;
 localparam int SLOT_SR_IDLE = 300;
 localparam int SLOT_ENTRY_LIMIT = 2000;
-localparam int SLOT_PULL_IN = 8;
+localparam int SLOT_SETTLE = 100;
 localparam int SLOT_ROW = 21;
 
 longint slot_hits[NUM_INST][16][NUM_PHASES];
@@ -794,7 +794,7 @@ endfunction
 task automatic slot_wake(bit self_refresh, int skew, int round);
   lx_cmd_e   entry_cmd = self_refresh ? CMD_SRE : CMD_PDE;
   lx_cmd_e   exit_cmd = self_refresh ? CMD_SRX : CMD_PDX;
-  int        limit = self_refresh ? SLOT_SR_IDLE + SLOT_ENTRY_LIMIT : SLOT_ENTRY_LIMIT;
+  int        limit = SLOT_ENTRY_LIMIT;
   int        index = 8 * skew + round;
   longint    entry;
   longint    exit_at;
@@ -803,7 +803,12 @@ task automatic slot_wake(bit self_refresh, int skew, int round);
   lx_axi_txn txn;
   string     what;
   what = $sformatf("%s with skew %0d, round %0d", entry_cmd.name(), skew, round);
-  txn  = block_burst(LEADER, round % NUM_PORTS, 1'b1, slot_address(index));
+
+  // An SRE waits for a refresh of every bank since the last SRX, and at the
+  // pull-in limit that takes eight units of debt
+  if (self_refresh) limit += SLOT_SR_IDLE + NUM_BANKS * refresh_interval_clk(fws[LEADER].ref_rate);
+
+  txn = block_burst(LEADER, round % NUM_PORTS, 1'b1, slot_address(index));
   wait_idle(2'b01);
   wait_slot_command(entry_cmd, limit, entry, entry_slot);
   if (entry < 0) begin
@@ -855,21 +860,29 @@ task automatic slot_mrw(int skew, int round);
            NUM_PHASES * (pde_at - mrw_at) + pde_slot - mrw_slot, pde_slot);
 endtask
 
+// The channel is woken and left idle until its pages have closed and the debt
+// sits at the pull-in limit, so that no refresh is pending when power-down is
+// entered for the MRW rounds
 task automatic slot_pull_in(int skew);
-  longint from = cycle;
-  while (chan_debt[LEADER] > -SLOT_PULL_IN) begin
+  lx_axi_txn txn;
+  longint    from;
+  txn = block_burst(LEADER, 0, 1'b0, slot_address(4 * NUM_BANKS + skew));
+  wait_idle(2'b01);
+  from = cycle;
+  while (chan_debt[LEADER] > DEBT_SLACK - PWR_PULLIN) begin
     if (cycle - from > SLOT_ENTRY_LIMIT) begin
       lx_error($sformatf(
-               "skew %0d: debt %0d after %0d idle cycles, pull-in to %0d expected",
+               "skew %0d: debt %0d after %0d idle cycles, pull-in limit -%0d",
                skew,
                chan_debt[LEADER],
                SLOT_ENTRY_LIMIT,
-               -SLOT_PULL_IN
+               PWR_PULLIN
                ));
       return;
     end
     @(posedge clk);
   end
+  wait_cycles(SLOT_SETTLE);
 endtask
 
 task automatic slot_pass(int skew);
@@ -891,9 +904,8 @@ task automatic slot_pass(int skew);
   set_power_regs(LEADER, PWR_PD_IDLE, 1'b0, 0);
   for (int round = 0; round < SLOT_REPEATS; round++) slot_wake(1'b0, skew, round);
 
-  // Power-down entered within tMRW of an MRW. The debt is pulled in first,
-  // because a spare REFPB raised at the wake would stand between the MRW and
-  // the PDE.
+  // Power-down entered within tMRW of an MRW. A refresh still pending from
+  // before the entry would issue at tMRW and push the PDE to the next cycle.
   set_power_regs(LEADER, 0, 1'b0, 0);
   slot_pull_in(skew);
   set_power_regs(LEADER, 1, 1'b0, 0);
@@ -908,6 +920,11 @@ task automatic test_power_slots();
   lx_traffic gen = new();
   lx_cmd_e   kinds       [4] = '{CMD_PDE, CMD_PDX, CMD_SRE, CMD_SRX};
   string     line;
+
+  // At x0.25 one unit of debt takes 780 cycles, longer than the MRW rounds
+  fws[LEADER].ref_rate     = RATE_QUARTER;
+  fws[LEADER].ref_postpone = PWR_POSTPONE;
+  fws[LEADER].ref_pullin   = PWR_PULLIN;
   start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
   set_backpressure(LEADER, 100, 0);
   slot_clear();
