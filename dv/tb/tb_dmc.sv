@@ -987,6 +987,7 @@ module tb_dmc;
   `LX_TEST("fw_mr_x4",              test_fw_mr_x4())
   `LX_TEST("power_reset",           test_power_reset())
   `LX_TEST("dvfs_fast_clock",       test_dvfs_fast_clock())
+  `LX_TEST("power_slots",           test_power_slots())
 
 `undef LX_TEST
 
