@@ -20,6 +20,8 @@ module tb_dmc;
   // ---------------------------------------------------------------------------
   logic                                                clk;
   logic                                                rst_n;
+  logic                                                reset_hold           [NUM_INST];
+  logic                                                inst_rst_n           [NUM_INST];
   logic             [           1:0]                   role                 [NUM_INST];
   logic             [ NUM_PORTS-1:0]                   urgent               [NUM_INST];
   logic                                                irq_event            [NUM_INST];
@@ -131,6 +133,9 @@ module tb_dmc;
     lx_axi_if axi[NUM_PORTS] (.clk(clk));
     lx_apb_if apb (.clk(clk));
 
+    // Common reset, or this instance alone
+    assign inst_rst_n[inst] = rst_n && !reset_hold[inst];
+
     initial begin
       axi_vif[inst][0] = axi[0];
       axi_vif[inst][1] = axi[1];
@@ -140,7 +145,7 @@ module tb_dmc;
 
     lx_dmc u_dmc (
         .clk             (clk),
-        .rst_n           (rst_n),
+        .rst_n           (inst_rst_n[inst]),
         // Port 0
         .s0_awid         (axi[0].awid),
         .s0_awaddr       (axi[0].awaddr),
@@ -318,7 +323,7 @@ module tb_dmc;
         .NAME(inst == LEADER ? "chan0" : "chan1")
     ) u_chan (
         .clk             (clk),
-        .rst_n           (rst_n),
+        .rst_n           (inst_rst_n[inst]),
         .phy_cmd         (phy_cmd[inst]),
         .phy_cmd_bank    (phy_cmd_bank[inst]),
         .phy_cmd_addr    (phy_cmd_addr[inst]),
@@ -410,7 +415,7 @@ module tb_dmc;
   // ---------------------------------------------------------------------------
   // Outputs in reset
   // ---------------------------------------------------------------------------
-  logic [2:0] rst_sampled = 3'b111;
+  logic [2:0] rst_sampled[NUM_INST] = '{3'b111, 3'b111};
 
   function automatic void check_reset_outputs(int inst);
     string bad;
@@ -440,11 +445,10 @@ module tb_dmc;
   // from the first edge that samples rst_n low to the second edge after it is
   // sampled high, so they are checked while any of the last three samples is low.
   always @(posedge clk) begin
-    if (env_ready && rst_sampled !== 3'b111) begin
-      check_reset_outputs(LEADER);
-      check_reset_outputs(FOLLOWER);
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      if (env_ready && rst_sampled[inst] !== 3'b111) check_reset_outputs(inst);
+      rst_sampled[inst] <= {rst_sampled[inst][1:0], inst_rst_n[inst]};
     end
-    rst_sampled <= {rst_sampled[1:0], rst_n};
   end
 
   // ---------------------------------------------------------------------------
@@ -456,7 +460,7 @@ module tb_dmc;
 
   always @(posedge clk) begin
     for (int inst = 0; inst < NUM_INST; inst++) begin
-      if (!debt_check[inst] || rst_n !== 1'b1) continue;
+      if (!debt_check[inst] || inst_rst_n[inst] !== 1'b1) continue;
       if (chan_debt[inst] > debt_peak[inst]) debt_peak[inst] = chan_debt[inst];
       if (chan_debt[inst] > debt_high[inst] + DEBT_SLACK ||
           chan_debt[inst] < -debt_low[inst] - DEBT_SLACK)
@@ -502,8 +506,9 @@ module tb_dmc;
   always @(posedge clk) begin
     cmd_rec_t rec;
     int       issued;
-    if (env_ready && rst_n === 1'b1) begin
+    if (env_ready) begin
       for (int inst = 0; inst < NUM_INST; inst++) begin
+        if (inst_rst_n[inst] !== 1'b1) continue;
         issued = 0;
         for (int phase = 0; phase < NUM_PHASES; phase++) begin
           if (phy_wrdata_en[inst][phase] === 1'b1 || phy_rddata_valid[inst][phase] === 1'b1) begin
@@ -766,6 +771,23 @@ module tb_dmc;
     rst_n <= 1'b1;
   endtask
 
+  // Holds one instance in reset while the other runs on. Only that
+  // instance's traffic and image are dropped, and the clock and the voltage
+  // stay as they are.
+  task automatic reset_one(int inst, int cycles = 16);
+    @(posedge clk);
+    reset_hold[inst] <= 1'b1;
+    debt_check[inst] = 1'b0;
+    refs[inst].clear();
+    dvfs_req[inst] <= 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      masters[inst][port].enabled = 1'b0;
+      masters[inst][port].flush();
+    end
+    wait_cycles(cycles);
+    reset_hold[inst] <= 1'b0;
+  endtask
+
   // Brings up the given instances in parallel and enables their masters
   task automatic bring_up(bit [NUM_INST-1:0] which, int boot_point = 0);
     fork
@@ -919,7 +941,10 @@ module tb_dmc;
 
   initial begin
     rst_n = 1'b0;
-    for (int inst = 0; inst < NUM_INST; inst++) trace_on[inst] = 1'b0;
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      reset_hold[inst] = 1'b0;
+      trace_on[inst]   = 1'b0;
+    end
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 3_000_000;
     stall_limit = 60000;

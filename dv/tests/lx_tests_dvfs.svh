@@ -27,7 +27,8 @@ function automatic void check_parked(string what);
 endfunction
 
 always @(posedge clk) begin
-  if (park_watch && rst_n === 1'b1 && role[FOLLOWER] == ROLE_FOLLOWER && debt_check[FOLLOWER]) begin
+  if (park_watch && inst_rst_n[LEADER] === 1'b1 && role[FOLLOWER] == ROLE_FOLLOWER &&
+      debt_check[FOLLOWER]) begin
     if (pmic_req[LEADER] === 1'b1 && pmic_req_last !== 1'b1) check_parked("PMIC request");
     if (clkc_req[LEADER] === 1'b1 && clkc_req_last !== 1'b1) check_parked("clock request");
     if (clkc_ack === 1'b1 && clkc_ack_last !== 1'b1) check_parked("clock change");
