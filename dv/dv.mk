@@ -19,6 +19,7 @@ TOP_CASES    += urgency_toggle:44 power_bursty:45 power_wake:46 power_mr:47 powe
                 power_refresh_limits:49
 TOP_CASES    += dvfs_standalone_abort:60
 TOP_CASES    += fw_mr_x4:50 power_reset:51
+TOP_CASES    += dvfs_reset_one:53
 
 top_seed      = $(patsubst $(1):%,%,$(filter $(1):%,$(TOP_CASES)))
 top_plusargs  = $(if $(filter dvfs_stress,$(1)),+SWITCHES=$(TOP_SWITCHES))

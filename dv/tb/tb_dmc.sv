@@ -1010,6 +1010,7 @@ module tb_dmc;
   `LX_TEST("dvfs_standalone_abort", test_dvfs_standalone_abort())
   `LX_TEST("fw_mr_x4",              test_fw_mr_x4())
   `LX_TEST("power_reset",           test_power_reset())
+  `LX_TEST("dvfs_reset_one",        test_dvfs_reset_one())
 
 `undef LX_TEST
 

@@ -1020,3 +1020,5 @@ task automatic test_dvfs_reset_steps();
   end
   trace_on[LEADER] = 1'b0;
 endtask
+
+`include "lx_tests_reset_one.svh"

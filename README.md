@@ -191,5 +191,5 @@ without failing it.
 | Refresh margin at x4 | The urgency margin of section 6.1 is 14 units at x4 and 3200 MT/s and 19 at x4 and 400 MT/s, so little or no postponement is left at x4 unless POSTPONE is raised. The margin also counts a change's self-refresh exit, which the catch-up already covers |
 | Unbounded waits in a change | After go the leader waits for the follower's done with no limit, because the specification lets a late done complete the change. The sequence steps have no timeout of their own, and `a_step_bound` in the sequencer checker catches a stalled step in simulation only |
 | Clock change at PDE | A standalone instance raises its first PMIC or clock request in the cycle it issues PDE, and a leader raises it as soon as both instances are parked. The specification orders the steps but gives no gap between the PDE and a clock change, so a clock controller that answers within a cycle could change the clock as CKE falls. `dvfs_standalone_abort` allows the request from the cycle of the PDE on |
-| Test limits | `dvfs_park_abort` accepts an SRE after the abort as the parking step if it reaches the pins within the follower's measured reaction time plus one cycle, so it is loose by up to that time (12 cycles on its seed), and its seed meets only two such cases. `fw_mr_x4` treats a firmware MR command as hung after 20,000 cycles, a limit of the testbench because the specification gives none. The interrupt pins are checked through reset only in `power_reset` |
+| Test limits | `dvfs_park_abort` accepts an SRE after the abort as the parking step if it reaches the pins within the follower's measured reaction time plus one cycle, so it is loose by up to that time (12 cycles on its seed), and its seed meets only two such cases. `fw_mr_x4` treats a firmware MR command as hung after 20,000 cycles, a limit of the testbench because the specification gives none. The interrupt pins are checked through reset only in `power_reset` and, for the instance reset alone, in `dvfs_reset_one` |
 | Mutant table | The old text of M14 is on two lines of `rtl/lx_fsc_chg.sv`, so `run.sh` applies that row only at its own line number and reports an error once an edit moves it. Rows with unique text are found again by their text, nearest line first |
