@@ -181,6 +181,7 @@ without failing it.
 | Item | Reason |
 |---|---|
 | `dvfs_overhead` fails | The idle slow-down from point 0 to point 1 costs 65.0 and 65.5 cycles of controller overhead against the target of 64. This is the second attempt (71.5 before the delay codes were loaded back to back), so the miss is listed with its best figure. The other cases are 31.8 to 56.0 cycles |
+| `dvfs_reset_one` fails | The sequencer does not yet follow the rules of the interface specification, sections 9.2, 9.5 and 9.6, for a reset of one instance. After a leader reset the follower raises done with `peer_req` low and leaves its park 5 cycles after `peer_req` falls instead of after T_CKCKEH, and after a reset of either instance it does not join the next change, so the leader aborts it with cause 6. The sequencer checker's `a_leader_go_on_park` stops the test at the first follower reset after the leader has seen park, where the specification has the leader run its handshakes and send go (testbench document, section 8) |
 | `power_bursty` seed 182 fails in `make regress` | After idle gap 22 of instance 1, STATE reads POWER 1 (power-down) while the channel model is active before and after the read. The trace shows a PDE at the pins 2.5 ns before the check and a PDX 12.5 ns after it, so the controller entered power-down for five cycles as a burst arrived. The check takes the channel as still when its own view of the power state is the same before and after the register read, and that view lags the pins, so the case is most likely a race in the check. It was found on the revision with the bank changes of code review C13 to C15 and has not been fixed |
 | Cover points never hit | `make coverage` is part of `make ci` and meets the line and branch targets, but seven cover-group bins of command slots are never hit: PDE and PDX in slots 1 to 3 and SRX in slot 2. The specification allows each of them. An exit raced with its entry reaches the pins at least 9 CK after the entry, so tCKE and tSR hold it only at 3200 MT/s, and these bins need a raced PDE or SRE there (testbench document, section 5.5). They are listed in `dv/tests/cases/known_issues.txt`, so the target reports them without failing, and it fails once one of them is hit so that the list is kept current |
 | Hold at the fast corner | The synthesized block misses hold by 55.0 ps where AXI write data enters a register-file macro straight from the block's inputs, against the macro's 50 ps hold time. Before placement the clock is ideal, so the input's minimum delay of 20 ps is all the delay the path has. `make synth` repairs setup only. In the layout of one port the flow repaired these paths with 720 hold buffers before routing, and after detailed routing they miss by 18.3 ps (see Layout) |
