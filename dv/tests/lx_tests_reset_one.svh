@@ -205,6 +205,7 @@ task automatic pair_change(int target, string what, output bit done);
   bit [31:0] count_before;
   bit [31:0] count_after;
   bit [31:0] status;
+  reg_write(LEADER, REG_IRQ_STATUS, bit_mask(ST_CHG_DONE) | bit_mask(ST_DONE_LATE));
   reg_read(LEADER, REG_CNT_CHANGE, count_before);
   alone_request(target);
   done = alone_result == int'(DVFS_DONE) && alone_cause == int'(CAUSE_NONE);
@@ -221,7 +222,7 @@ task automatic pair_change(int target, string what, output bit done);
              "%s: CNT_CHANGE %0d after one change, was %0d", what, count_after, count_before));
   reg_read(LEADER, REG_IRQ_STATUS, status);
   if (status[ST_DONE_LATE])
-    lx_error($sformatf("%s: DONE_LATE set, the follower did not join the change", what));
+    lx_error($sformatf("%s: DONE_LATE set, no follower done within TO_PEER", what));
   reg_write(LEADER, REG_IRQ_STATUS, bit_mask(ST_CHG_DONE) | bit_mask(ST_DONE_LATE));
   check_point(2'b11, target, what);
 endtask
@@ -438,6 +439,7 @@ task automatic check_other(int other, alone_outcome_e outcome, int target, int f
                            bit [31:0] dvfs_before, string what);
   bit [31:0] expected = outcome_status(outcome);
   bit [31:0] data;
+  bit [ 7:0] dvfs_expected;
   int        point = outcome_completes(outcome) ? target : from_point;
   bit        aborted = outcome == OUTCOME_PEER_TIMEOUT || outcome == OUTCOME_LEADER_ABORT;
 
@@ -455,19 +457,20 @@ task automatic check_other(int other, alone_outcome_e outcome, int target, int f
   if (data != aborts_before + 32'(aborted))
     lx_error($sformatf("%s: i%0d CNT_ABORT %0d, was %0d", what, other, data, aborts_before));
   reg_read(other, REG_DVFS, data);
-  if (outcome == OUTCOME_NONE) begin
-    if (data != dvfs_before)
-      lx_error($sformatf(
-               "%s: i%0d DVFS %08h, was %08h with no change", what, other, data, dvfs_before));
-  end else if (data[1:0] != 2'(target) ||
-               data[3:2] != (aborted ? 2'(DVFS_ABORTED) : 2'(DVFS_DONE)) ||
-               data[7:4] != 4'(outcome_cause(
-          outcome
-      ))) begin
+  if (outcome == OUTCOME_NONE) dvfs_expected = dvfs_before[7:0];
+  else
+    dvfs_expected = {
+      4'(outcome_cause(outcome)), aborted ? 2'(DVFS_ABORTED) : 2'(DVFS_DONE), 2'(target)
+    };
+  if (data[7:0] != dvfs_expected)
     lx_error($sformatf(
-             "%s: i%0d DVFS %08h after %s to point %0d", what, other, data, outcome.name(), target
+             "%s: i%0d DVFS %08h, expected %02h after %s",
+             what,
+             other,
+             data,
+             dvfs_expected,
+             outcome.name()
              ));
-  end
 
   // DVFS acknowledge
   if (other == FOLLOWER && alone_seen.follower_acks != 0)
