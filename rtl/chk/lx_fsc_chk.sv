@@ -314,12 +314,21 @@ module lx_fsc_chk
   ))
   else $error("leader started a change without a new tag");
 
+  // A follower reset after its park drops park before go, and the leader
+  // still sends go, so the park only has to have been seen in this change
+  logic park_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !chg_busy) park_seen <= 1'b0;
+    else if (peer_park_i && (peer_tag_i == peer_tag_o)) park_seen <= 1'b1;
+  end
+
   a_leader_go_on_park :
   assert property (@(posedge clk) disable iff (!rst_n)
       is_leader && (peer_cmd_o == PEER_GO) && $changed(
       peer_cmd_o
-  ) |-> peer_park_i && (peer_tag_i == peer_tag_o))
-  else $error("go sent without a park of the current tag");
+  ) |-> park_seen)
+  else $error("go sent without a park of the current tag in this change");
 
   a_follower_tag :
   assert property (@(posedge clk) disable iff (!rst_n) is_follower && $rose(
