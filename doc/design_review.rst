@@ -254,7 +254,12 @@ row says otherwise.
    * - C20
      - The idle figures of ``dvfs_overhead`` count the PREA's wait for tRFCpb of a pull-in REFPB that was issued before the request, because the channel trace starts at the request and the first traced command gets no gap. On seed 35, 31 and 33 cycles pass from the request to the PREA, against about nine without that REFPB. Depending on where the request falls in the pull-in stream, the wait reaches 56 cycles at point 0. Found with ``+TRACE`` while the steps of a change were timed (testbench document, section 4.2)
      - Moderate
-     - Open. The measurement belongs to the testbench, and its rules are left as they stand
+     - The channel trace of the measurement starts 64 cycles before the request, more than tRFCpb at any point, so the gap from a REFPB before the window is taken out by the rule already stated for tRFCpb (testbench document, section 4.2)
+     - ``dvfs_overhead``, idle figures 9.0 to 16.8 cycles on seed 35 and at most 17.5 for every case over seeds 1 to 6
+   * - C21
+     - A pull-in REFPB whose request was raised before a change starts is still issued after the change's PREA, against the rule of interface specification section 9.2 that only urgent refresh and the catch-up are issued from the start of a change. It holds the catch-up REFAB back by tRFCpb. Found in the trace of ``dvfs_overhead``
+     - Minor
+     - Open. The refresh unit would have to withdraw a request that the bank unit has not yet taken, which changes the handshake between the two units
      - Listed in the README's known issues
 
 5. Review of the clock waits and the reset of one instance
