@@ -316,13 +316,6 @@ module lx_fsc_chk
 
   // A follower reset after its park drops park before go, and the leader
   // still sends go, so the park only has to have been seen in this change
-  logic park_seen;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !chg_busy) park_seen <= 1'b0;
-    else if (peer_park_i && (peer_tag_i == peer_tag_o)) park_seen <= 1'b1;
-  end
-
   a_leader_go_on_park :
   assert property (@(posedge clk) disable iff (!rst_n)
       is_leader && (peer_cmd_o == PEER_GO) && $changed(
