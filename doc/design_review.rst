@@ -243,7 +243,7 @@ row says otherwise.
    * - C18
      - A standalone instance raises its first PMIC or clock request in the cycle it issues PDE. The specification gives no gap between PDE and a clock change, so a clock controller that answers within a cycle could change the clock as CKE falls. Found by ``dvfs_standalone_abort``
      - Moderate
-     - The T_CKELCK wait of interface specification section 9.2, in the sequencer (row F1). The channel model does not yet check it
+     - The T_CKELCK wait of interface specification section 9.2, in the sequencer (row F1). The channel model checks tCKELCK and tCKCKEH at every clock change
      - As F1
 
    * - C19
@@ -263,4 +263,60 @@ row says otherwise.
      - Listed in the README's known issues
 
 5. Review of the clock waits and the reset of one instance
-===================================================
+==========================================================
+
+The specification of the clock waits, the bounded done wait, the follower
+start rule and the reset of one instance was reviewed in the same way before it
+was built. Each fault below was fixed in the text of interface specification
+section 9. The sequencer unit cases are named as they are announced in the log
+of the sequencer testbench.
+
+.. list-table:: Clock wait and one-instance reset findings
+   :header-rows: 1
+   :widths: 6 34 9 30 21
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A PDE in slot 3 and a T_CKELCK counted in whole cycles from the PDE's cycle let the clock change 3 CK early, and the PHY's command delay on CKE was not counted
+     - Serious
+     - A PDE in slot p of cycle c allows a clock request from cycle c + ceil((p + T_CKELCK) / 4). A leader takes the follower's PDE as issued in slot 3 of the cycle before it first sees park, and firmware adds the PHY's command delay to T_CKELCK (section 9.2). The sequencer does not see the slot of its own PDE and takes slot 3
+     - Unit cases ``fast clock speed-up 3 to 1``, ``fast clock slow-down 1 to 3``, ``standalone fast clock slow-down 0 to 3`` and ``standalone fast clock speed-up 3 to 1``, the bound checked in every unit change, assertion ``a_clk_after_ckelck``, ``dvfs_fast_clock``
+   * - F2
+     - A follower after go still aborted when ``peer_req`` fell, for example when the leader completed with DONE_LATE while the follower was still loading codes. Its DRAM would leave self-refresh at the old point on the new clock
+     - Serious
+     - After go the follower ignores abort, a tag change and a fall of ``peer_req`` until it has resumed (section 9.2)
+     - Unit cases ``late done`` and ``new change while the follower finishes the last``, assertion ``a_follower_commits``, ``dvfs_reset_one``
+   * - F3
+     - When done falls and which tag the follower echoes were undefined, so a stale done of change A could be matched at the go of change B
+     - Serious
+     - The follower drives the tag of its current or last change. Park and done fall when it starts a change, and done is high only while ``peer_req`` is high with the tag of its change (section 9.5)
+     - Unit case ``new change while the follower finishes the last``, assertions ``a_follower_tag``, ``a_follower_start_quiet`` and ``a_follower_done_tag``
+   * - F4
+     - The reset value and the toggle of the tag were unstated, and the start rule looked only at the cycle before, so a follower still finishing change A missed change B
+     - Serious
+     - Both roles reset the tag to 0 and the leader toggles it when it raises ``peer_req``. A follower starts on a low sample of ``peer_req`` seen since its last start or reset, which it remembers while busy (section 9.2)
+     - Unit case ``new change while the follower finishes the last``, assertions ``a_follower_start`` and ``a_leader_tag_toggle``
+   * - F5
+     - A leader reset during its handshakes had no safe order for the system, because the follower cannot tell which handshakes had completed
+     - Serious
+     - From the leader's first PMIC or clock request until go or abort, only a reset of both instances is allowed (section 9.6)
+     - Unit case ``leader reset with the follower parked`` for the allowed reset, ``dvfs_reset_one``
+   * - F6
+     - A follower that was not initialized could start a change
+     - Moderate
+     - A follower starts a change only while initialized and not fatal, and only low samples of ``peer_req`` taken while initialized count (section 9.2)
+     - Unit case ``follower initialized while peer_req is high``, assertion ``a_follower_start``
+   * - F7
+     - Several waits and outcomes could not be tested exactly: the sample point of the clock acknowledge, whether the undo acknowledge holds the abort, the start of the done count, a done in the expiry cycle, the start of the park wait and the status after DONE_LATE
+     - Moderate
+     - T_CKCKEH counts from the first cycle in which ``clkc_ack_i`` is sampled high and holds PDX, go, abort and a further clock request after every acknowledge, of an undo too. The park wait counts from the PDE and the done wait from the cycle in which go is raised. A done in the expiry cycle is in time, and a change completed without done is done with cause 0, sets CHG_DONE and DONE_LATE and is counted in CNT_CHANGE (section 9.2)
+     - Unit cases ``done in the expiry cycle``, ``done one cycle after the expiry``, ``no done until the leader has finished``, ``follower reset before its park``, ``fast clock abort after the clock change 1 to 3``, ``late clock ack on the slow-down 1 to 2`` and ``standalone abort after the clock change 1 to 3``, assertions ``a_clk_after_ckckeh``, ``a_peer_after_ckckeh``, ``a_pdx_after_ckckeh``, ``a_done_wait_bound`` and ``a_done_late``, ``dvfs_fast_clock``
+   * - F8
+     - The old point's fields were not captured, the tables of the two instances could differ, the boot clock rule of section 1.2 conflicted with a reset of one instance, and a follower reset in step 6 could be initialized while the clock was still changing
+     - Moderate
+     - The old point's T_CKELCK and T_CKCKEH are captured at the start of a change like its tCK. The tables of both instances must match. After a reset of one instance the running clock stands for the boot clock, and a reset follower is initialized only once the leader shows CHANGE_BUSY low (sections 9.2 and 9.6)
+     - Unit cases ``leader reset with the follower parked``, ``follower reset before its park`` and ``follower reset after go``, each followed by a change of the pair, the abort-after-clock-change cases, ``dvfs_reset_one``
