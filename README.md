@@ -166,7 +166,7 @@ Each names the make target that measured it.
 | Netlist in Verilator with the platform's cell models, both instances, `random` test, seed 11, 60 bursts per port, 3200 MT/s, refresh on. The netlist is that of the revision before the bank changes of code review C13 to C15 | test passes with reads checked and at least one refresh | passed. 92 reads and 88 writes checked on the leader, 90 and 90 on the follower, 20 and 15 refreshes, no unknown data. The target took 1,409 s with three jobs: 909 s in Verilator at a peak of 5.07 GB, about 480 s for the C++ at -O0 at a peak of 2.7 GB, and 18 s for the 12 us of simulated time | `make gl-sim` |
 | Line coverage of the shipped RTL over the unit tests and the top-level tests | at least 90 % | 99.0 % of 614 line points | `make coverage` |
 | Branch coverage, same runs | at least 90 % | 99.1 % of 902 branch points | `make coverage` |
-| Cover points hit, same runs | every one | 186 of 193, the other 7 listed as known issues | `make coverage` |
+| Cover points hit, same runs | every one | 186 of 193 before `power_slots` was added. That test hits the other 7 in a run of its own on the coverage build | `make coverage` |
 
 The utilization is the share of CK with read or write data on the data bus at
 the PHY pins over a 12,000-cycle window after warm-up. The synthesis figures
@@ -181,7 +181,6 @@ without failing it.
 | Item | Reason |
 |---|---|
 | `dvfs_overhead` fails | The idle slow-down from point 0 to point 1 costs 65.0 and 65.5 cycles of controller overhead against the target of 64. This is the second attempt (71.5 before the delay codes were loaded back to back), so the miss is listed with its best figure. The other cases are 31.8 to 56.0 cycles |
-| Cover points never hit | `make coverage` is part of `make ci` and meets the line and branch targets, but seven cover-group bins of command slots are never hit: PDE and PDX in slots 1 to 3 and SRX in slot 2. The specification allows each of them. An exit raced with its entry reaches the pins at least 9 CK after the entry, so tCKE and tSR hold it only at 3200 MT/s, and these bins need a raced PDE or SRE there (testbench document, section 5.5). They are listed in `dv/tests/cases/known_issues.txt`, so the target reports them without failing, and it fails once one of them is hit so that the list is kept current |
 | Hold at the fast corner | The synthesized block misses hold by 55.0 ps where AXI write data enters a register-file macro straight from the block's inputs, against the macro's 50 ps hold time. Before placement the clock is ideal, so the input's minimum delay of 20 ps is all the delay the path has. `make synth` repairs setup only. In the layout of one port the flow repaired these paths with 720 hold buffers before routing, and after detailed routing they miss by 18.3 ps (see Layout) |
 | Layout | Two attempts at the AXI port missed hold. The first stopped in clock tree synthesis at the flow's limit of hold buffers, because the inputs that drive its register-file macros were launched on an ideal clock (code review C17). The second, with the input delays taken from a register clock pin, met hold after clock tree synthesis with 720 buffers, but after detailed routing it misses hold by 18.3 ps at the fast corner, from an input of read data into a reorder-buffer macro. The flow repairs hold only before detailed routing, so the next step is a hold margin in `syn/config.mk`. The refresh unit, the sequencer and the PHY interface were laid out on an earlier revision with the earlier input delays. The tables are laid out on this revision and meet every limit. The bank machines and the half-depth scheduler have been placed and routed globally, but their detailed routing has not finished |
 | Gate-level simulation | `make gl-sim` is not run in CI because its build takes about 24 minutes and 5 GB on the shared machine. More than half of the Verilator time is spent inlining the 255,000 cell instances, and one build was stopped by the kernel when the shared machine ran out of memory. Verilator models the netlist in two states with every flop started at a random value, and the library's flop tables are replaced by plain flop models, so unknown values are checked only by `make gl-reset`. The target has not been shown to fail on a changed netlist, because each build takes so long |
