@@ -119,11 +119,9 @@ task automatic set_power_regs(int inst, int pd_idle, bit sr_enable, int sr_idle)
   reg_write(inst, REG_SRCTL, {sr_enable, 7'h0, 24'(sr_idle)});
 endtask
 
-// STATE.POWER must name a state that the channel held at the pins during the
-// read, from the cycle before its setup phase to the cycle at whose end PRDATA
-// is sampled. The channel model takes a command at the edge that closes its
-// cycle, so at that edge its state is read only between edges, once every
-// process of the edge has run.
+// STATE.POWER against every state the channel held at the pins during the read.
+// The channel model takes a command at the edge that closes its cycle, so its
+// state is read between edges to avoid a race with the sampling edge.
 task automatic check_state_power(int inst, string what);
   bit      [31:0] state;
   bit      [ 3:0] held;
@@ -737,12 +735,10 @@ endtask
 // ---------------------------------------------------------------------------
 // power_slots: power-state commands past slot 0
 // ---------------------------------------------------------------------------
-// The team's tables hold tCKE, tSR and tMRW to whole cycles at 3200 MT/s, so
-// a PDX, SRX or PDE that waits for one of them stays in the slot of the
-// command it waits for. Each pass loads table 0 with the three gaps a number
-// of CK past whole cycles. tCKE and tSR are long enough that an address
-// presented once the entry is seen at the pins still finds the exit held, and
-// tMRW is longer than the controller takes from an MRW to the next PDE.
+// The team's tables keep tCKE, tSR and tMRW to whole cycles at 3200 MT/s, so a
+// command that waits for one of them stays in the slot of the one before. Each
+// pass skews the three gaps by 0 to 3 CK and makes them long enough to bind an
+// exit for an address presented once the entry is seen, and a PDE after MRW.
 localparam int SLOT_EXIT_CYCLES = 12;
 localparam int SLOT_MRW_CYCLES = 20;
 localparam int SLOT_REPEATS = 4;
