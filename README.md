@@ -164,9 +164,9 @@ Each names the make target that measured it.
 | Port reorder-buffer proof, 4 slots, 2 IDs | unbounded, or a stated depth | PASS, unbounded by induction over 4 steps, in 26 s. The cover run takes 6 s and reaches a beat of the later visit after every slot has been allocated twice at step 10 | `make formal-axi_port` |
 | Netlist started from X in Icarus, `rst_n` low for two cycles, on the revision before the bank changes of code review C13 to C15 | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported | `make gl-reset` |
 | Netlist in Verilator with the platform's cell models, both instances, `random` test, seed 11, 60 bursts per port, 3200 MT/s, refresh on. The netlist is that of the revision before the bank changes of code review C13 to C15 | test passes with reads checked and at least one refresh | passed. 92 reads and 88 writes checked on the leader, 90 and 90 on the follower, 20 and 15 refreshes, no unknown data. The target took 1,409 s with three jobs: 909 s in Verilator at a peak of 5.07 GB, about 480 s for the C++ at -O0 at a peak of 2.7 GB, and 18 s for the 12 us of simulated time | `make gl-sim` |
-| Line coverage of the shipped RTL over the unit tests and the top-level tests | at least 90 % | 99.0 % of 614 line points | `make coverage` |
-| Branch coverage, same runs | at least 90 % | 99.1 % of 902 branch points | `make coverage` |
-| Cover points hit, same runs | every one | 186 of 193 before `power_slots` was added. That test hits the other 7 in a run of its own on the coverage build | `make coverage` |
+| Line coverage of the shipped RTL over the unit tests and the top-level tests | at least 90 % | 99.0 % of 627 line points | `make coverage` |
+| Branch coverage, same runs | at least 90 % | 99.0 % of 932 branch points | `make coverage` |
+| Cover points hit, same runs | every one | 193 of 193 | `make coverage` |
 
 The utilization is the share of CK with read or write data on the data bus at
 the PHY pins over a 12,000-cycle window after warm-up. The synthesis figures
