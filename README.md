@@ -152,12 +152,12 @@ Each names the make target that measured it.
 | 2:1 read-write mix | at least 60 % | 70.6 %, mean ACT gap 22.1 CK | `make top-util_mix` |
 | Sequential streams | at least 90 % | 99.0 % | `make top-util_seq` |
 | Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 9.0 to 17.5 cycles on seed 35, at most 17.5 over seeds 1 to 6 | `make top-dvfs_overhead` |
-| 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,627 and 29,862 reads, 29,397 and 29,178 writes checked on the two instances, no error | `make top-dvfs_1000` |
+| 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,695 and 29,656 reads, 29,038 and 29,259 writes checked on the two instances, no error | `make top-dvfs_1000` (a case of `make regress` in CI) |
 | Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | on an earlier revision with the earlier input delays (100 ps minimum on an ideal clock): 3,444 cells, +675.0 ps setup, +8.2 ps hold, 7,207 um, 0 violations | `make pnr PNR_UNITS=lx_refresh_flat` |
 | Layout of `lx_fsc`, same figures | no negative slack, no DRC | on an earlier revision with the earlier input delays: 3,988 cells, +571.9 ps setup, +12.8 ps hold, 14,130 um, 0 violations | `make pnr PNR_UNITS=lx_fsc_flat` |
 | Layout of `lx_phyif`, same figures | no negative slack, no DRC | on an earlier revision with the earlier input delays: 19,243 cells, +414.8 ps setup, +11.6 ps hold, 74,414 um, 0 violations (before the reset register) | `make pnr PNR_UNITS=lx_phyif_flat` |
 | Layout of one `lx_axi_port`, same figures | no negative slack, no DRC | 19,010 cells with 4 macros, +398.2 ps setup, -18.3 ps hold at the fast corner (see the known issues), 105,309 um, 0 violations, 122 min at a peak of 6.9 GB | `make pnr PNR_UNITS=lx_axi_port_flat` |
-| Layout of `lx_optab`, same figures | no negative slack, no DRC | 32,269 cells, +42.5 ps setup, +2.8 ps hold, 162,060 um, 0 violations, 171 min at a peak of 10.1 GB | `make pnr PNR_UNITS=lx_optab_flat` |
+| Layout of `lx_optab`, same figures | no negative slack, no DRC | on the revision before the clock-wait table fields: 32,269 cells, +42.5 ps setup, +2.8 ps hold, 162,060 um, 0 violations, 171 min at a peak of 10.1 GB | `make pnr PNR_UNITS=lx_optab_flat` |
 | Cells after synthesis of the whole block, on the revision before the arbiter pass turn of code review C15 | none | 187,191 with 12 `fakeregfile_64x64` macros (3,298 s, 1.5 GB peak) | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +513.0 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
 | Worst hold slack, fast corner, same netlist | 0 ps or more | -55.0 ps (see the known issues) | `make synth` |
@@ -183,7 +183,7 @@ without failing it.
 | Refresh at the start of a change | A pull-in REFPB whose request was raised before a change starts can still be issued after the change's PREA, although the interface specification (section 9.2) allows only urgent refresh and the catch-up from the start of a change. It holds the catch-up REFAB back by tRFCpb. The overhead measurement takes that wait out as a DRAM wait, so the figure does not show it. Found by reading the trace of `dvfs_overhead` and not yet fixed in the refresh unit |
 | Logs across the testbench split | Each top-level test now runs in a process of its own, which changes the order of the random draws, so the stimulus of every random test differs from the revision before the split. Every test passed on both revisions, but their figures and check counts do not match line for line (testbench document, section 5.7) |
 | Hold at the fast corner | The synthesized block misses hold by 55.0 ps where AXI write data enters a register-file macro straight from the block's inputs, against the macro's 50 ps hold time. Before placement the clock is ideal, so the input's minimum delay of 20 ps is all the delay the path has. `make synth` repairs setup only. In the layout of one port the flow repaired these paths with 720 hold buffers before routing, and after detailed routing they miss by 18.3 ps (see Layout) |
-| Layout | Two attempts at the AXI port missed hold. The first stopped in clock tree synthesis at the flow's limit of hold buffers, because the inputs that drive its register-file macros were launched on an ideal clock (code review C17). The second, with the input delays taken from a register clock pin, met hold after clock tree synthesis with 720 buffers, but after detailed routing it misses hold by 18.3 ps at the fast corner, from an input of read data into a reorder-buffer macro. The flow repairs hold only before detailed routing, so the next step is a hold margin in `syn/config.mk`. The refresh unit, the sequencer and the PHY interface were laid out on an earlier revision with the earlier input delays. The tables are laid out on this revision and meet every limit. The bank machines and the half-depth scheduler have been placed and routed globally, but their detailed routing has not finished |
+| Layout | Two attempts at the AXI port missed hold. The first stopped in clock tree synthesis at the flow's limit of hold buffers, because the inputs that drive its register-file macros were launched on an ideal clock (code review C17). The second, with the input delays taken from a register clock pin, met hold after clock tree synthesis with 720 buffers, but after detailed routing it misses hold by 18.3 ps at the fast corner, from an input of read data into a reorder-buffer macro. The flow repairs hold only before detailed routing, so the next step is a hold margin in `syn/config.mk`. The refresh unit, the sequencer and the PHY interface were laid out on an earlier revision with the earlier input delays. The tables were laid out on the revision before the two clock-wait fields were added to every table, and met every limit there. The bank machines and the half-depth scheduler have been placed and routed globally, but their detailed routing has not finished. The half-depth scheduler was placed and routed globally again on this revision's scheduler, which is unchanged: after global routing the worst setup slack was +198.7 ps with 8 hold buffers, and detailed routing was stopped after 58 minutes in its second pass, with 9,245 violations after the first pass and 4,323 at 80 % of the second |
 | Gate-level simulation | `make gl-sim` is not run in CI because its build takes about 24 minutes and 5 GB on the shared machine. More than half of the Verilator time is spent inlining the 255,000 cell instances, and one build was stopped by the kernel when the shared machine ran out of memory. Verilator models the netlist in two states with every flop started at a random value, and the library's flop tables are replaced by plain flop models, so unknown values are checked only by `make gl-reset`. The target has not been shown to fail on a changed netlist, because each build takes so long |
 | Scheduler waits | An urgent entry of the other direction waits while an aged entry holds the mode, as the interface specification, section 5, states. The bounds of that section rest on an assumed slack of 1,024 cycles, which has not been derived. The slot arbiter's pass turn (code review C15) was found by reading the arbiter and has not been reproduced in simulation, and the pipeline model checks it with a limit of two losses where the RTL uses four |
 | Late bank candidate | A candidate that changes in the cycle before a due row-hit read delays it by two cycles (24 CK instead of 16). The bank unit test therefore measures its row-hit gaps only after twice the age cap |
