@@ -751,20 +751,23 @@ module tb_dmc;
     repeat (count) @(posedge clk);
   endtask
 
+  // Traffic, image and DVFS request of an instance whose reset starts
+  task automatic drop_instance(int inst);
+    debt_check[inst] = 1'b0;
+    refs[inst].clear();
+    dvfs_req[inst] <= 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      masters[inst][port].enabled = 1'b0;
+      masters[inst][port].flush();
+    end
+  endtask
+
   // Holds reset for some cycles. Everything in flight is dropped and the
   // system restores the boot clock and voltage before release.
   task automatic reset_dut(int cycles = 16, int boot_point = 0);
     @(posedge clk);
     rst_n <= 1'b0;
-    for (int inst = 0; inst < NUM_INST; inst++) begin
-      debt_check[inst] = 1'b0;
-      refs[inst].clear();
-      dvfs_req[inst] <= 1'b0;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        masters[inst][port].enabled = 1'b0;
-        masters[inst][port].flush();
-      end
-    end
+    for (int inst = 0; inst < NUM_INST; inst++) drop_instance(inst);
     u_clkc.set_boot(CLK_SEL[boot_point]);
     u_pmic.set_boot(PMIC_CODE[boot_point]);
     wait_cycles(cycles);
@@ -777,13 +780,7 @@ module tb_dmc;
   task automatic reset_one(int inst, int cycles = 16);
     @(posedge clk);
     reset_hold[inst] <= 1'b1;
-    debt_check[inst] = 1'b0;
-    refs[inst].clear();
-    dvfs_req[inst] <= 1'b0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      masters[inst][port].enabled = 1'b0;
-      masters[inst][port].flush();
-    end
+    drop_instance(inst);
     wait_cycles(cycles);
     reset_hold[inst] <= 1'b0;
   endtask
