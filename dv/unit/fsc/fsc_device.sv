@@ -48,6 +48,17 @@ module fsc_device (
     nack = 1'b0;
   end
 
+  // Acknowledge or nack, held until the request falls
+  task automatic give_answer();
+    if (answer == ANSWER_ACK) begin
+      ack   <= 1'b1;
+      value <= code;
+    end else begin
+      nack <= 1'b1;
+    end
+    state <= DEV_ANSWER;
+  endtask
+
   always @(posedge clk) begin
     req_q <= req;
     if (req && !req_q) log.push_back($sformatf("%s %02h", name, code));
@@ -67,13 +78,7 @@ module fsc_device (
             state <= DEV_SILENT;
           end else if (wait_left == 0) begin
             intervals++;
-            if (answer == ANSWER_ACK) begin
-              ack   <= 1'b1;
-              value <= code;
-            end else begin
-              nack <= 1'b1;
-            end
-            state <= DEV_ANSWER;
+            give_answer();
           end else begin
             state <= DEV_WAIT;
           end
@@ -86,13 +91,7 @@ module fsc_device (
         if (wait_left > 1) begin
           wait_left--;
         end else if (req) begin
-          if (answer == ANSWER_ACK) begin
-            ack   <= 1'b1;
-            value <= code;
-          end else begin
-            nack <= 1'b1;
-          end
-          state <= DEV_ANSWER;
+          give_answer();
         end else begin
           state <= DEV_IDLE;
         end
