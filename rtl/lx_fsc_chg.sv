@@ -549,7 +549,7 @@ module lx_fsc_chg
           state_d    = S_TFC;
           fsp_switch = 1'b1;
           wait_load  = 1'b1;
-          wait_value = (TIMER_W'(t_fc_i) + TIMER_W'(2'd3)) >> 2;
+          wait_value = TIMER_W'(whole_cycles(t_fc_i));
         end
       end
 
