@@ -62,6 +62,6 @@ gl-reset: gl-netlist
 	vvp -n $(GL_DIR)/reset/tb.vvp > $(GL_DIR)/reset/run.log 2>&1; tail -5 $(GL_DIR)/reset/run.log
 	@grep -q "^TEST PASSED" $(GL_DIR)/reset/run.log
 	vvp -n $(GL_DIR)/reset/tb.vvp +NORESET > $(GL_DIR)/reset/noreset.log 2>&1; \
-	  tail -1 $(GL_DIR)/reset/noreset.log
+	  sed -n "/^TEST/p" $(GL_DIR)/reset/noreset.log
 	@grep -q "^TEST FAILED" $(GL_DIR)/reset/noreset.log || \
 	  { echo "no unknown output seen without reset"; exit 1; }
