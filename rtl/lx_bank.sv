@@ -332,6 +332,7 @@ module lx_bank
       .seq_mr_addr       (seq.cmd_mr_addr),
       .seq_mr_data       (seq.cmd_mr_data),
       .seq_switch        (seq.cmd_switch),
+      .ref_active        (ref_active),
       .pd_active         (pd_active),
       .sr_active         (sr_active),
       .wake_active       (wake_active),

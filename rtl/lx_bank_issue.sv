@@ -30,6 +30,7 @@ module lx_bank_issue
     input logic    [MR_W-1:0] seq_mr_addr,
     input logic    [MR_W-1:0] seq_mr_data,
     input logic               seq_switch,
+    input logic               ref_active,
     input logic               pd_active,
     input logic               sr_active,
     input logic               wake_active,
@@ -151,9 +152,9 @@ module lx_bank_issue
   assign long_is_col = long_fields.cmd == CMD_RD || long_fields.cmd == CMD_WR;
   assign long_is_mr  = long_win_q[CHAN];
 
-  // A sequence or power-state command issues only while its request still
-  // stands unchanged, because those requests may be withdrawn. Refresh
-  // requests are held until acknowledged.
+  // A sequence, refresh or power-state command issues only while its request
+  // still stands unchanged, because those requests may be withdrawn. A
+  // refresh request never changes while it stands.
   logic chan_long_live;
   logic chan_short_live;
 
@@ -164,6 +165,7 @@ module lx_bank_issue
   always_comb begin
     chan_short_live = 1'b1;
     if (chan_short_seq_q) chan_short_live = seq_req && seq_cmd == chan_short_cmd_q;
+    else if (chan_short_ref_q) chan_short_live = ref_active;
     else if (chan_short_pwr_q) begin
       if (chan_short_hot_q[CMD_PDE]) chan_short_live = pd_active;
       else if (chan_short_hot_q[CMD_SRE]) chan_short_live = sr_active;

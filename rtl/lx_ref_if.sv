@@ -5,7 +5,7 @@
 interface lx_ref_if;
   import lx_pkg::*;
 
-  // Refresh requests, held until acknowledged
+  // Refresh requests, held until acknowledged or withdrawn
   logic                 ref_req;
   logic                 ref_all;
   logic [   BANK_W-1:0] ref_bank;

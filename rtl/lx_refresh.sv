@@ -352,6 +352,7 @@ module lx_refresh
   logic rule_need;
   logic want;
   logic new_req;
+  logic withdraw;
 
   // Refresh is all-bank while the sequencer blocks. At four times the rate
   // the urgent REFPB comes every tREFI/32, which is shorter than tRFCpb, and
@@ -389,6 +390,12 @@ module lx_refresh
   assign new_req = seq.ref_enable && !req_q && want && floor_ok
       && (due_now || !(refr.pd_req || refr.sr_req));
 
+  // A request still waiting when the sequencer starts to block is dropped in
+  // that same cycle unless it is urgent or a catch-up REFAB. The bank side
+  // issues a refresh only while its request stands, so a pull-in REFPB cannot
+  // slip in after the PREA of a change and hold the catch-up back by tRFCpb.
+  assign withdraw = req_q && seq.pm_block && !urgent_q && !(seq.ref_catchup && all_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req_q    <= 1'b0;
@@ -396,7 +403,7 @@ module lx_refresh
       bank_q   <= '0;
       urgent_q <= 1'b0;
     end else begin
-      if (!seq.ref_enable || paid) begin
+      if (!seq.ref_enable || paid || withdraw) begin
         req_q    <= 1'b0;
         urgent_q <= 1'b0;
       end else if (new_req) begin
@@ -460,7 +467,7 @@ module lx_refresh
   // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
-  assign refr.ref_req         = req_q;
+  assign refr.ref_req         = req_q && !withdraw;
   assign refr.ref_all         = all_q;
   assign refr.ref_bank        = bank_q;
   assign refr.ref_urgent      = urgent_q;

@@ -23,6 +23,7 @@ module lx_bank_chk
     input logic                    ref_req,
     input logic                    ref_all,
     input logic    [   BANK_W-1:0] ref_bank,
+    input logic                    ref_urgent,
     input logic                    ref_ack,
     input logic                    issue_valid,
     input logic    [NUM_BANKS-1:0] open_valid
@@ -468,7 +469,7 @@ module lx_bank_chk
   a_ref_ack_req :
   assert property (@(posedge clk) disable iff (!rst_n) ref_ack |-> ref_req);
 
-  // Refresh requests are withdrawn only when refresh is disabled
+  // An urgent refresh request is withdrawn only when refresh is disabled
   a_ref_held :
   assert property (@(posedge clk) disable iff (!rst_n)
                    ref_req && !ref_ack && ref_enable |=> !ref_enable
@@ -476,7 +477,24 @@ module lx_bank_chk
       ref_all
   ) && $stable(
       ref_bank
+  )) || (!ref_req && !$past(
+      ref_urgent
   )));
+
+  // A refresh reaches the slots only when acknowledged, so a withdrawn one never does
+  a_refpb_acked :
+  assert property (@(posedge clk) disable iff (!rst_n) has_cmd(
+      slot, CMD_REFPB
+  ) |-> $past(
+      ref_ack && !ref_all
+  ));
+
+  a_refab_acked :
+  assert property (@(posedge clk) disable iff (!rst_n) has_cmd(
+      slot, CMD_REFAB
+  ) |-> $past(
+      (ref_ack && ref_all) || (seq_cmd_ack && seq_cmd == CMD_REFAB)
+  ));
 
   a_ref_ack_issued :
   assert property (@(posedge clk) disable iff (!rst_n) ref_ack |=> $past(
@@ -523,6 +541,7 @@ bind lx_bank lx_bank_chk u_lx_bank_chk (
     .ref_req        (refr.ref_req),
     .ref_all        (refr.ref_all),
     .ref_bank       (refr.ref_bank),
+    .ref_urgent     (refr.ref_urgent),
     .ref_ack        (refr.ref_ack),
     .issue_valid    (cand.issue_valid),
     .open_valid     (cand.open_valid)

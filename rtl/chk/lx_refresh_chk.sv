@@ -47,11 +47,15 @@ module lx_refresh_chk
   level_t limit_high;
   level_t limit_low;
   logic   in_sr;
+  logic   may_stand;
 
   assign debt_level = level_t'(debt);
   assign limit_high = level_t'(postpone);
   assign limit_low  = -level_t'(pullin);
   assign in_sr      = (pwr_state == PWR_SR) || (pwr_state == PWR_SRPD);
+
+  // Only urgent refresh and the catch-up REFAB may stand while blocked
+  assign may_stand  = !pm_block || ref_urgent || (ref_catchup && ref_all);
 
   // ---------------------------------------------------------------------------
   // Refresh since self-refresh exit and per-bank round
@@ -129,12 +133,20 @@ module lx_refresh_chk
   // ---------------------------------------------------------------------------
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ref_req && !ref_ack && ref_enable |=> ref_req && $stable(
+      ref_req && !ref_ack && ref_enable |=> ref_req ? $stable(
       ref_all
   ) && $stable(
       ref_bank
-  ))
+  ) : !may_stand)
   else $error("refresh request dropped or changed before ack");
+
+  a_withdrawn_when_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_req |-> may_stand)
+  else $error("non-urgent refresh request stands while the sequencer blocks");
+
+  a_blocked_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_ack && pm_block |-> may_stand)
+  else $error("non-urgent %s issued while the sequencer blocks", ref_all ? "REFAB" : "REFPB");
 
   a_urgent_held :
   assert property (@(posedge clk) disable iff (!rst_n)
