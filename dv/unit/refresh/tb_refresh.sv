@@ -13,6 +13,7 @@ module tb_refresh;
   localparam int WAKE_LIMIT = 4;
   localparam int CATCHUP_LIMIT = 20000;
   localparam int PULLIN_SETTLE_MAX = 10000;
+  localparam int LEADS[4] = '{-1, 0, 1, 3};
 
   logic clk;
   logic rst_n;
@@ -218,6 +219,11 @@ module tb_refresh;
   bit          seq_owns_sr;
   lx_pwr_e     pwr;
 
+  // Directed cases start their own change or firmware command on an idle channel
+  bit          directed;
+  bit          start_change;
+  bit          start_command;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       traffic           <= TR_IDLE;
@@ -248,7 +254,7 @@ module tb_refresh;
           seq.phy_busy      <= 1'b0;
           refr.bank_pending <= '0;
           if (traffic_left > 0) traffic_left <= traffic_left - 1;
-          else if (sequence_state == SQ_NONE) begin
+          else if (sequence_state == SQ_NONE && !directed) begin
             traffic      <= TR_WAKE;
             seq.port_req <= 3'($urandom_range(7, 1));
           end
@@ -290,12 +296,20 @@ module tb_refresh;
       case (sequence_state)
         SQ_NONE: begin
           // A stray restart checks that the partial interval is dropped
-          if ($urandom_range(3000) == 0) seq.ref_restart <= 1'b1;
-          if ($urandom_range(6000) == 0) begin
+          if ($urandom_range(3000) == 0 && !directed) seq.ref_restart <= 1'b1;
+          if (start_change) begin
+            sequence_state <= SQ_CHG_WAKE;
+            seq.pm_block   <= 1'b1;
+            seq.pm_wake    <= 1'b1;
+          end else if (start_command) begin
+            sequence_state <= SQ_FW_WAKE;
+            use_cmd_wake   <= 1'b0;
+            seq.pm_block   <= 1'b1;
+          end else if (!directed && $urandom_range(6000) == 0) begin
             sequence_state <= SQ_FW_WAKE;
             use_cmd_wake   <= $urandom_range(1) == 0;
             seq.pm_block   <= 1'b1;
-          end else if ($urandom_range(9000) == 0) begin
+          end else if (!directed && $urandom_range(9000) == 0) begin
             sequence_state <= SQ_CHG_WAKE;
             seq.pm_block   <= 1'b1;
             seq.pm_wake    <= 1'b1;
@@ -393,13 +407,18 @@ module tb_refresh;
   bit          ack_pending;
   bit          long_gap;
   int unsigned urgent_bound;
+  bit          ack_q;
+  bit          hold_pullin;
 
+  // The bank unit issues a refresh only while its request stands, so a
+  // request withdrawn in the cycle of the ack is not acknowledged
   assign seq.pwr_state = pwr;
+  assign refr.ref_ack  = ack_q && refr.ref_req;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pwr             <= PWR_ACTIVE;
-      refr.ref_ack    <= 1'b0;
+      ack_q           <= 1'b0;
       ack_urgent_seen <= 1'b0;
       pd_seen         <= 0;
       sr_seen         <= 0;
@@ -413,13 +432,13 @@ module tb_refresh;
       ack_time        <= 0;
       ack_pending     <= 1'b0;
     end else begin
-      refr.ref_ack <= 1'b0;
+      ack_q <= 1'b0;
 
       // Refresh ack after a random delay, bounded once the request is urgent.
       // Only an urgent refresh long after the last one may take the whole
       // budget. Back-to-back urgent refreshes find the banks closed and are
       // spaced by tPBR2PBR or tRFCab alone.
-      now          <= now + 1;
+      now   <= now + 1;
       if (refr.ref_ack && refr.ref_urgent) last_urgent_ack <= now;
       if (refr.ref_ack) last_ack <= now;
       long_gap     = (now - last_urgent_ack) > 4 * urgent_budget;
@@ -440,8 +459,9 @@ module tb_refresh;
       end else if (refr.ref_urgent && !ack_urgent_seen) begin
         ack_urgent_seen <= 1'b1;
         if (ack_time > now + urgent_bound) ack_time <= now + $urandom_range(urgent_bound, 1);
-      end else if (pwr == PWR_ACTIVE && now >= ack_time && now >= spacing_end) begin
-        refr.ref_ack <= 1'b1;
+      end else if (pwr == PWR_ACTIVE && now >= ack_time && now >= spacing_end
+                   && !(hold_pullin && !seq.pm_block && !refr.ref_urgent)) begin
+        ack_q <= 1'b1;
       end
 
       // Power-state commands
@@ -510,6 +530,10 @@ module tb_refresh;
   logic        [7:0] round_q;
   bit                catchup_q;
   bit                pm_block_q;
+  bit                ref_ack_q;
+  bit                ref_enable_q;
+  int unsigned       count_withdrawn;
+  int unsigned       count_blocked_acks;
   int unsigned       count_blocked;
   int unsigned       count_pullin;
   int unsigned       count_urgent;
@@ -565,6 +589,8 @@ module tb_refresh;
       ref_req_q       <= 1'b0;
       catchup_q       <= 1'b0;
       pm_block_q      <= 1'b0;
+      ref_ack_q       <= 1'b0;
+      ref_enable_q    <= 1'b0;
     end else begin : model
       int next_debt;
       next_debt = debt;
@@ -674,14 +700,18 @@ module tb_refresh;
       begin
         bit pd_due;
         bit sr_due;
+        bit sr_reached;
         bit rule_open;
-        pd_due    = pd_idle != 0 && idle_count >= pd_idle + 3;
-        sr_due    = sr_enable && idle_count >= sr_idle + 3;
-        rule_open = !refab_since_srx && banks_since_srx != 8'hff;
+        pd_due     = pd_idle != 0 && idle_count >= pd_idle + 3;
+        sr_due     = sr_enable && idle_count >= sr_idle + 3;
+        rule_open  = !refab_since_srx && banks_since_srx != 8'hff;
+
+        // The refresh that self-refresh entry needs may come from SR_IDLE on
+        sr_reached = sr_enable && idle_count >= sr_idle;
         if (seq.ref_enable && refr.ref_req && !ref_req_q && (pd_due || sr_due)
             && (pwr == PWR_ACTIVE || pwr == PWR_PD)) begin
           count_entry_checks++;
-          `FAIL_IF(debt_seen < due_level(refr.ref_all) && !(sr_due && rule_open),
+          `FAIL_IF(debt_seen < due_level(refr.ref_all) && !(sr_reached && rule_open),
                        $sformatf("refresh raised at debt %0d with an idle entry due, due level %0d",
                                  debt_seen, due_level(refr.ref_all)))
         end
@@ -732,6 +762,23 @@ module tb_refresh;
         `FAIL_IF(!refr.ref_urgent, "non-urgent refresh raised while the sequencer blocks")
         if (refr.ref_urgent) count_blocked++;
       end
+
+      // A request falls without its ack only as the sequencer starts to block,
+      // and only urgent refresh and the catch-up REFAB issue while it blocks
+      ref_ack_q    <= refr.ref_ack;
+      ref_enable_q <= seq.ref_enable;
+      if (ref_enable_q && ref_req_q && !ref_ack_q && !refr.ref_req) begin
+        count_withdrawn++;
+        `FAIL_IF(!seq.pm_block || refr.ref_urgent || (seq.ref_catchup && refr.ref_all),
+                 "refresh request withdrawn outside a block, or urgent or catch-up")
+      end
+      if (refr.ref_ack && seq.pm_block) begin
+        count_blocked_acks++;
+        `FAIL_IF(!refr.ref_urgent && !(seq.ref_catchup && refr.ref_all),
+                 $sformatf("non-urgent %s issued while the sequencer blocks",
+                           refr.ref_all ? "REFAB" : "REFPB"))
+      end
+
       if (sequence_state == SQ_CHG_CATCHUP && catchup_wait == 0 && !refab_since_srx
           && banks_since_srx != 8'hff)
         count_catchup_rule++;
@@ -785,6 +832,75 @@ module tb_refresh;
   end
 
   // ---------------------------------------------------------------------------
+  // Pull-in request raised just before a block
+  // ---------------------------------------------------------------------------
+  // The bank side keeps a non-urgent request waiting until the sequencer
+  // blocks, then acknowledges it as soon as it can, as the bank unit does once
+  // the PREA of a change has closed every bank. A lead of -1 raises the request
+  // in the same cycle as the block, 0 in the cycle before.
+  int unsigned count_directed;
+
+  task automatic pullin_before_block(input int lead, input bit change);
+    int unsigned n;
+    bit          raised;
+
+    repeat (2) @(negedge clk);
+    pick_config(0);
+    directed    = 1'b1;
+    hold_pullin = 1'b1;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // First pull-in request. Its raise is seen inside the unit only for a
+    // lead of -1, where the block starts as the request would appear.
+    n      = 0;
+    raised = 1'b0;
+    @(negedge clk);
+    while (n < 1000 && !raised) begin
+      if (lead < 0) raised = dut.new_req && !dut.use_all && !dut.urgent_now;
+      else raised = refr.ref_req && !refr.ref_all && !refr.ref_urgent;
+      if (!raised) begin
+        @(negedge clk);
+        n++;
+      end
+    end
+    repeat (lead < 0 ? 0 : lead) @(negedge clk);
+    if (lead > 0) raised = refr.ref_req && !refr.ref_all && !refr.ref_urgent;
+
+    // Block from the next edge
+    start_change  = change;
+    start_command = !change;
+    @(negedge clk);
+    start_change  = 1'b0;
+    start_command = 1'b0;
+    count_directed++;
+    `FAIL_IF(!raised || !seq.pm_block,
+             $sformatf("lead %0d: no pull-in REFPB waiting as the block starts", lead))
+    `FAIL_IF(refr.ref_req, $sformatf("lead %0d: pull-in REFPB not withdrawn as the block starts",
+                                     lead))
+
+    // The block runs to its end with no non-urgent REFPB, then pull-in resumes
+    n = 0;
+    while (n < 2 * CATCHUP_LIMIT && (sequence_state != SQ_NONE || seq.pm_block)) begin
+      @(negedge clk);
+      n++;
+    end
+    `FAIL_IF(n >= 2 * CATCHUP_LIMIT, $sformatf("lead %0d: %s never ended", lead,
+                                               change ? "change" : "firmware command"))
+    n = 0;
+    while (n < 200 && !refr.ref_req) begin
+      @(negedge clk);
+      n++;
+    end
+    `FAIL_IF(!refr.ref_req, $sformatf("lead %0d: no pull-in after the block", lead))
+
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    directed    = 1'b0;
+    hold_pullin = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -810,6 +926,13 @@ module tb_refresh;
     count_level_checks = 0;
     count_entry_checks = 0;
     count_rule_checks  = 0;
+    count_withdrawn    = 0;
+    count_blocked_acks = 0;
+    count_directed     = 0;
+    directed           = 1'b0;
+    hold_pullin        = 1'b0;
+    start_change       = 1'b0;
+    start_command      = 1'b0;
     cfg.timing         = '0;
     cfg.gcfg           = '0;
     rst_n              = 1'b0;
@@ -832,6 +955,14 @@ module tb_refresh;
       `FAIL_IF(all_bank && count_ab == ab_before, "no REFAB issued in all-bank mode")
       `FAIL_IF(!all_bank && count_pb == pb_before, "no REFPB issued in per-bank mode")
     end
+
+    $display("random configurations: withdrawn requests %0d, refresh issued while blocked %0d",
+             count_withdrawn, count_blocked_acks);
+    foreach (LEADS[k]) pullin_before_block(LEADS[k], 1'b1);
+    pullin_before_block(-1, 1'b0);
+    pullin_before_block(0, 1'b0);
+    $display("pull-in raised just before a block: %0d cases", count_directed);
+    `FAIL_IF(count_directed != $size(LEADS) + 2, "a pull-in case before a block did not run")
 
     $display("REFPB %0d, REFAB %0d, rounds %0d, urgent %0d, pull-in checks %0d", count_pb,
              count_ab, count_rounds, count_urgent, count_pullin);
