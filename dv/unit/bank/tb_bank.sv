@@ -832,12 +832,15 @@ module tb_bank;
   bit              ref_bank_wanted;
   bit [BANK_W-1:0] ref_wanted_bank;
   bit              ref_wanted_urgent;
+  bit              ref_withdraw;
 
+  // The refresh unit withdraws a non-urgent request when a change starts
   task automatic run_refresh(input bit acked);
-    if (!seq.ref_enable) begin
+    if (!seq.ref_enable || ref_withdraw) begin
       refr.ref_req    <= 1'b0;
       refr.ref_urgent <= 1'b0;
-      ref_age = 0;
+      ref_age      = 0;
+      ref_withdraw = 0;
       return;
     end
     if (refr.ref_req && !acked) begin
@@ -987,6 +990,7 @@ module tb_bank;
     ref_idle        = 0;
     ref_all_wanted  = 0;
     ref_bank_wanted = 0;
+    ref_withdraw    = 0;
     seq_gap         = 0;
     seq_withdrawn   = 0;
     last_pre_time   = -1000;
@@ -1601,6 +1605,66 @@ module tb_bank;
     end
   endtask
 
+  // A non-urgent REFPB stands for a lead of 1 to L + 1 cycles and is then
+  // withdrawn, where the ack comes in its L-th cycle when it is left alone. A
+  // lead of L - 1 drops it in the cycle its slot would have been taken. A
+  // REFPB acknowledged before the withdrawal must appear, and none may appear
+  // after it.
+  task automatic refresh_withdrawn_case(input int lead, output int ack_after);
+    longint refpb_before;
+    int     n;
+
+    wait_cycles(80);
+    refpb_before      = n_cmd[CMD_REFPB];
+    ref_wanted_bank   = BANK_W'($urandom_range(NUM_BANKS - 1));
+    ref_wanted_urgent = 0;
+    ref_bank_wanted   = 1;
+    ack_after         = -1;
+
+    // The request stands from the next cycle on
+    n                 = 0;
+    while (ack_after < 0 && n < ((lead > 0) ? lead : REQ_TIMEOUT)) begin
+      wait_cycles(1);
+      n++;
+      if (refr.ref_ack) ack_after = n;
+    end
+    if (ack_after < 0) ref_withdraw = 1;
+    wait_cycles(40);
+    `FAIL_IF(refr.ref_req, "refresh request still standing")
+    `FAIL_IF(n_cmd[CMD_REFPB] != refpb_before + (ack_after > 0 ? 1 : 0),
+             $sformatf("lead %0d, ack after %0d cycles: %0d REFPB issued", lead, ack_after,
+                       n_cmd[CMD_REFPB] - refpb_before))
+  endtask
+
+  task automatic phase_refresh_withdrawn();
+    int latency;
+    int ack_after;
+    int withdrawn;
+    int acked;
+    $display("phase: non-urgent REFPB withdrawn before its ack");
+    set_mixed();
+    cfg.gcfg.page_idle = 16'd8;
+    do_reset(timing_a());
+    traffic_on = 0;
+    refresh_on = 0;
+    ref_manual = 1;
+    withdrawn  = 0;
+    acked      = 0;
+    refresh_withdrawn_case(0, latency);
+    `FAIL_IF(latency < 2, $sformatf("REFPB acknowledged %0d cycles after its request", latency))
+    for (int round = 0; round < 4; round++) begin
+      for (int lead = 1; lead <= latency + 1; lead++) begin
+        refresh_withdrawn_case(lead, ack_after);
+        if (ack_after > 0) acked++;
+        else withdrawn++;
+      end
+    end
+    ref_manual = 0;
+    $display("  ack after %0d cycles when left alone, %0d withdrawn, %0d acknowledged first",
+             latency, withdrawn, acked);
+    `FAIL_IF(withdrawn == 0 || acked == 0, "withdrawal cases did not fall on both sides of the ack")
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1641,6 +1705,7 @@ module tb_bank;
     phase_short_timing();
     phase_clear_in_park();
     phase_switch_window();
+    phase_refresh_withdrawn();
 
     $display("commands: ACT %0d RD %0d WR %0d PRE %0d PREA %0d REFPB %0d REFAB %0d MRW %0d MRR %0d",
              n_cmd[CMD_ACT], n_cmd[CMD_RD], n_cmd[CMD_WR], n_cmd[CMD_PRE], n_cmd[CMD_PREA],
