@@ -257,10 +257,10 @@ row says otherwise.
      - The channel trace of the measurement starts 64 cycles before the request, more than tRFCpb at any point, so the gap from a REFPB before the window is taken out by the rule already stated for tRFCpb (testbench document, section 4.2)
      - ``dvfs_overhead``, idle figures 9.0 to 16.8 cycles on seed 35 and at most 17.5 for every case over seeds 1 to 6
    * - C21
-     - A pull-in REFPB whose request was raised before a change starts is still issued after the change's PREA, against the rule of interface specification section 9.2 that only urgent refresh and the catch-up are issued from the start of a change. It holds the catch-up REFAB back by tRFCpb. Found in the trace of ``dvfs_overhead``
+     - A pull-in REFPB whose request was raised before a change starts was still issued after the change's PREA, against the rule of interface specification section 9.2 that only urgent refresh and the catch-up are issued from the start of a change. It held the catch-up REFAB back by tRFCpb. Found in the trace of ``dvfs_overhead``
      - Minor
-     - Open. The refresh unit would have to withdraw a request that the bank unit has not yet taken, which changes the handshake between the two units
-     - Listed in the README's known issues
+     - In the first cycle in which the sequencer blocks, the refresh unit withdraws a request that is neither urgent nor a catch-up REFAB, and the bank unit issues a refresh only while its request still stands, as it already did for sequence and power-state commands. A refusal in the bank unit alone would have left the request standing, and the catch-up, which ends only with no request standing, would never have raised its REFAB. Interface specification section 6 states what happens to such a refresh
+     - Refresh unit test (a pull-in REFPB raised zero to three cycles before a change, in the cycle the change starts and before a firmware command), bank unit test (a REFPB withdrawn after each lead up to its ack, one of them in the cycle its slot would be taken), assertions ``a_withdrawn_when_blocked`` and ``a_blocked_issue`` in the refresh checker and ``a_refpb_acked`` in the bank checker. Both refresh assertions fired in the refresh unit test on a copy of the refresh unit without the withdrawal, and in ``dvfs_overhead`` (three non-urgent REFPB on each instance on seed 35), and the bank unit test failed on a copy of the bank unit without the liveness term. ``dvfs_basic``, ``dvfs_overhead``, ``dvfs_refresh_limit``, ``dvfs_corner``, ``dvfs_stress``, ``refresh_reads``, ``power_refresh_limits`` and ``dvfs_reset_one`` pass
 
 5. Review of the clock waits and the reset of one instance
 ==========================================================

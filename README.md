@@ -180,7 +180,6 @@ without failing it.
 
 | Item | Reason |
 |---|---|
-| Refresh at the start of a change | A pull-in REFPB whose request was raised before a change starts can still be issued after the change's PREA, although the interface specification (section 9.2) allows only urgent refresh and the catch-up from the start of a change. It holds the catch-up REFAB back by tRFCpb. The overhead measurement takes that wait out as a DRAM wait, so the figure does not show it. Found by reading the trace of `dvfs_overhead` and not yet fixed in the refresh unit |
 | Logs across the testbench split | Each top-level test now runs in a process of its own, which changes the order of the random draws, so the stimulus of every random test differs from the revision before the split. Every test passed on both revisions, but their figures and check counts do not match line for line (testbench document, section 5.7) |
 | Hold at the fast corner | The synthesized block misses hold by 55.0 ps where AXI write data enters a register-file macro straight from the block's inputs, against the macro's 50 ps hold time. Before placement the clock is ideal, so the input's minimum delay of 20 ps is all the delay the path has. `make synth` repairs setup only. In the layout of one port the flow repaired these paths with 720 hold buffers before routing, and after detailed routing they miss by 18.3 ps (see Layout) |
 | Layout | Two attempts at the AXI port missed hold. The first stopped in clock tree synthesis at the flow's limit of hold buffers, because the inputs that drive its register-file macros were launched on an ideal clock (code review C17). The second, with the input delays taken from a register clock pin, met hold after clock tree synthesis with 720 buffers, but after detailed routing it misses hold by 18.3 ps at the fast corner, from an input of read data into a reorder-buffer macro. The flow repairs hold only before detailed routing, so the next step is a hold margin in `syn/config.mk`. The refresh unit, the sequencer and the PHY interface were laid out on an earlier revision with the earlier input delays. The tables were laid out on the revision before the two clock-wait fields were added to every table, and met every limit there. The bank machines and the half-depth scheduler have been placed and routed globally, but their detailed routing has not finished. The half-depth scheduler was placed and routed globally again on this revision's scheduler, which is unchanged: after global routing the worst setup slack was +198.7 ps with 8 hold buffers, and detailed routing was stopped after 58 minutes in its second pass, with 9,245 violations after the first pass and 4,323 at 80 % of the second |
