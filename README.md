@@ -151,7 +151,7 @@ Each names the make target that measured it.
 | Random 64-byte reads, three ports, eight banks, 3200 MT/s, refresh on | at least 70 % | 79.1 %, mean ACT gap 20.2 CK | `make top-util_rd` |
 | 2:1 read-write mix | at least 60 % | 70.6 %, mean ACT gap 22.1 CK | `make top-util_mix` |
 | Sequential streams | at least 90 % | 99.0 % | `make top-util_seq` |
-| Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 9.0 to 17.5 cycles on seed 35, at most 17.5 over seeds 1 to 6 | `make top-dvfs_overhead` |
+| Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 9.0 to 16.8 cycles on seed 35, at most 18.0 over seeds 1 to 6 | `make top-dvfs_overhead` |
 | 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,695 and 29,656 reads, 29,038 and 29,259 writes checked on the two instances, no error | `make top-dvfs_1000` (a case of `make regress` in CI) |
 | Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | on an earlier revision with the earlier input delays (100 ps minimum on an ideal clock): 3,444 cells, +675.0 ps setup, +8.2 ps hold, 7,207 um, 0 violations | `make pnr PNR_UNITS=lx_refresh_flat` |
 | Layout of `lx_fsc`, same figures | no negative slack, no DRC | on an earlier revision with the earlier input delays: 3,988 cells, +571.9 ps setup, +12.8 ps hold, 14,130 um, 0 violations | `make pnr PNR_UNITS=lx_fsc_flat` |
