@@ -1,3 +1,4 @@
++incdir+dv/unit/bank
 rtl/lx_pkg.sv
 rtl/lx_cfg_if.sv
 rtl/lx_seq_if.sv

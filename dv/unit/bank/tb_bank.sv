@@ -1601,6 +1601,8 @@ module tb_bank;
     end
   endtask
 
+  `include "bank_passturn.svh"
+
   // ---------------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------------
@@ -1641,6 +1643,7 @@ module tb_bank;
     phase_short_timing();
     phase_clear_in_park();
     phase_switch_window();
+    phase_pass_turn();
 
     $display("commands: ACT %0d RD %0d WR %0d PRE %0d PREA %0d REFPB %0d REFAB %0d MRW %0d MRR %0d",
              n_cmd[CMD_ACT], n_cmd[CMD_RD], n_cmd[CMD_WR], n_cmd[CMD_PRE], n_cmd[CMD_PREA],
