@@ -45,7 +45,9 @@ endfunction
 // bus in some slot of that cycle. It loses when another bank's four-CK
 // command takes that cycle. The turn bounds the losses at PASS_LIMIT, and a
 // further loss is allowed only while another bank that has lost PASS_LIMIT
-// times can hold the turn.
+// times can hold the turn. Losses to commands of the bank's own kind (ACT to
+// ACT, column to column) are also counted alone. That count must meet the
+// bound even while the case is listed as a known issue.
 typedef enum int {
   WANT_NONE,
   WANT_ACT,
@@ -61,14 +63,17 @@ bit                         turn_cand_valid  [NUM_BANKS];
 lx_cand_t                   turn_cand        [NUM_BANKS];
 longint                     turn_cand_since  [NUM_BANKS];
 int                         turn_losses      [NUM_BANKS];
+int                         turn_kind_losses [NUM_BANKS];
 longint                     turn_first       [NUM_BANKS];
 longint                     turn_limit_cycle [NUM_BANKS];
+longint                     turn_kind_cycle  [NUM_BANKS];
 longint                     turn_limit_last  [NUM_BANKS];
 int                         turn_last_losses [NUM_BANKS];
 longint                     turn_last_wait   [NUM_BANKS];
 int                         turn_most_losses;
 int                         turn_min_latency;
 int                         turn_faults;
+int                         turn_kind_faults;
 
 function automatic lx_cmd_e turn_cmd(input int b);
   if (turn_want[b] == WANT_ACT) return CMD_ACT;
@@ -147,8 +152,10 @@ task automatic turn_reset();
     turn_cand_valid[b]  = 0;
     turn_cand_since[b]  = cycle;
     turn_losses[b]      = 0;
+    turn_kind_losses[b] = 0;
     turn_first[b]       = -1;
     turn_limit_cycle[b] = -1;
+    turn_kind_cycle[b]  = -1;
     turn_limit_last[b]  = -1000;
     turn_last_losses[b] = -1;
     turn_last_wait[b]   = -1;
@@ -165,7 +172,8 @@ always @(negedge clk) begin
     turn_want_e                 want;
     bit                         issued;
     bit                         chance;
-    bit                         excused;
+    bit                         past_limit;
+    bit                         past_kind_limit;
     lx_cmd_e                    loser;
     lx_cmd_e                    winner;
 
@@ -204,8 +212,10 @@ always @(negedge clk) begin
         turn_row[b]         = cand.best[b].row;
         turn_qidx[b]        = cand.best[b].qidx;
         turn_losses[b]      = 0;
+        turn_kind_losses[b] = 0;
         turn_first[b]       = cycle;
         turn_limit_cycle[b] = -1;
+        turn_kind_cycle[b]  = -1;
       end
       if (want == WANT_NONE) continue;
 
@@ -221,11 +231,23 @@ always @(negedge clk) begin
         if (turn_losses[b] > turn_most_losses) turn_most_losses = turn_losses[b];
         turn_want[b] = WANT_NONE;
       end else if (chance && turn_could_issue(b)) begin
+        loser  = turn_cmd(b);
+        winner = long_cmd;
         turn_losses[b]++;
-        excused = turn_limit_cycle[b] < 0 || cycle <= turn_limit_cycle[b] + TURN_GRACE;
-        if (!excused && !turn_other_at_limit(b)) begin
-          loser  = turn_cmd(b);
-          winner = long_cmd;
+        if ((winner == CMD_ACT) == (loser == CMD_ACT)) turn_kind_losses[b]++;
+        past_limit      = turn_limit_cycle[b] >= 0 && cycle > turn_limit_cycle[b] + TURN_GRACE;
+        past_kind_limit = turn_kind_cycle[b] >= 0 && cycle > turn_kind_cycle[b] + TURN_GRACE;
+        if (past_kind_limit && !turn_other_at_limit(b)) begin
+          turn_faults++;
+          turn_kind_faults++;
+          fail($sformatf(
+               "bank %0d %s lost the slot %0d times to commands of its own kind, the last to bank %0d",
+               b,
+               loser.name(),
+               turn_kind_losses[b],
+               long_bank
+               ));
+        end else if (past_limit && !turn_other_at_limit(b)) begin
           turn_fault($sformatf(
                      "bank %0d %s lost the slot %0d times, the last to bank %0d %s",
                      b,
@@ -236,6 +258,7 @@ always @(negedge clk) begin
                      ));
         end
         if (turn_losses[b] == PASS_LIMIT) turn_limit_cycle[b] = cycle;
+        if (turn_kind_losses[b] == PASS_LIMIT && turn_kind_cycle[b] < 0) turn_kind_cycle[b] = cycle;
       end
     end
   end
@@ -300,6 +323,7 @@ task automatic phase_pass_turn();
   refresh_on       = 0;
   turn_known       = turn_listed();
   turn_faults      = 0;
+  turn_kind_faults = 0;
   turn_most_losses = 0;
   turn_min_latency = TURN_TIMEOUT;
   starved          = 0;
@@ -342,10 +366,10 @@ task automatic phase_pass_turn();
   $display(
       "  victim held back %0d times in %0d of %0d rounds, most victim losses %0d, longest victim wait %0d cycles",
       PASS_LIMIT, starved, TURN_ROUNDS * NUM_BANKS, victim_most, victim_wait);
-  $display(
-      "  most losses of any bank %0d, quickest command %0d cycles after its candidate, %0d faults%s",
-      turn_most_losses, turn_min_latency, turn_faults,
-      turn_known ? " (listed as a known issue)" : "");
+  $display("  most losses of any bank %0d, quickest command %0d cycles after its candidate",
+           turn_most_losses, turn_min_latency);
+  $display("  %0d losses past the limit, %0d of them also past it when counted by kind%s",
+           turn_faults, turn_kind_faults, turn_known ? ", the others listed as a known issue" : "");
   `FAIL_IF(starved == 0, $sformatf("no victim lost the slot %0d times", PASS_LIMIT))
   `FAIL_IF(turn_min_latency < TURN_SETTLE,
            $sformatf("a command issued %0d cycles after its candidate, before the settle time",
