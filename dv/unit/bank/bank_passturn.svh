@@ -11,7 +11,7 @@ localparam int TURN_WARMUP = 200;
 localparam int TURN_TIMEOUT = 3000;
 localparam int TURN_STREAM_DEPTH = 2;
 localparam string TURN_KNOWN_FILE = "dv/tests/cases/known_issues.txt";
-localparam string TURN_KNOWN_NAME = "unit-bank:pass_turn";
+localparam string TURN_KNOWN_NAME = "unit-bank/pass_turn";
 
 // A candidate reaches the slots two cycles after it is first presented at
 // the earliest, so a chance to issue counts only from then on. The case
