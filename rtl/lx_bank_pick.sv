@@ -409,12 +409,15 @@ module lx_bank_pick
         else if (long_ready[b] && !passed_over[b]) pass_count[b] <= pass_count[b] + PASS_W'(1'b1);
       end
 
+      // No turn goes to a bank whose command wins in the cycle it is found.
+      // Its count clears, and the turn would otherwise stay with the column
+      // command that follows its ACT.
       if (turn_valid) begin
         if (!(|(turn_hot & want_long)) || |(turn_hot & long_win[NUM_BANKS-1:0])) begin
           turn_valid <= 1'b0;
           turn_next  <= turn_bank + BANK_W'(1'b1);
         end
-      end else if (turn_found) begin
+      end else if (turn_found && !long_win[turn_pick]) begin
         turn_valid <= 1'b1;
         turn_bank  <= turn_pick;
       end
