@@ -442,7 +442,10 @@ testbench measures them only through the bounds stated.
   kept is replaced when another entry outranks it.
 * A bank whose ACT or column command has lost the command slot four times
   while it could issue takes a turn ahead of the other banks, one bank at a
-  time, until that command issues or is withdrawn.
+  time, until that command issues or is withdrawn. Such a bank loses the slot
+  again only while another such bank has not issued its command, and in the
+  cycle after its own fourth loss or after the command of another such bank,
+  while the turn is handed over.
 * Every queued chunk issues within a bound set by the age cap, the queue depth
   and the refresh and change activity, while no port is urgent. A port held
   urgent can delay the other ports without bound. Urgency that changes

@@ -188,8 +188,9 @@ always @(negedge clk) begin
       end
     end
 
+    // A bank waits for the turn until its command issues
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (turn_losses[b] >= PASS_LIMIT) turn_limit_last[b] = cycle;
+      if (turn_losses[b] >= PASS_LIMIT && turn_want[b] != WANT_NONE) turn_limit_last[b] = cycle;
     end
 
     for (int b = 0; b < NUM_BANKS; b++) begin
