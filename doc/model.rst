@@ -122,8 +122,9 @@ all registers are written at the end of the cycle. The stages are these:
   (column commands before ACT, then the older candidate) and one PRE a cycle.
   A bank whose four-CK command has lost the slot twice while not held takes
   the pass turn, and the holder issues first until its four-CK command issues
-  or is withdrawn. A column command retires its entry, clears its dependency
-  column and frees the candidate register.
+  or is withdrawn. A bank whose four-CK command issues in the cycle it would
+  take the turn takes none. A column command retires its entry, clears its
+  dependency column and frees the candidate register.
 * Select stage. A candidate is kept while its bank is closed or open on its
   row, until its column command, unless the oldest ready entry over the age
   cap is of the other direction. Otherwise the
@@ -268,7 +269,10 @@ out.
 The results below were measured on an eight-core machine shared with other
 jobs. The order model and the first and last pipeline runs are
 ``make model`` runs. The others were built from the same source by rumur
-with two threads and the bank bound given.
+with two threads and the bank bound given. The last pipeline run also used two
+threads, on a machine loaded well past its eight cores, and its model has the
+rule that a bank whose command issues in the cycle it would take the pass turn
+takes none.
 
 .. table:: Model check results
 
@@ -280,7 +284,7 @@ with two threads and the bank bound given.
    lx_sched_pipe, turn with column    1,302,957    13,877,596    2,298 s   Bank bound fails
    hold, bound 12
    lx_sched_pipe, turn, bound 12      1,151,435    12,221,451    509 s     Bank bound fails
-   lx_sched_pipe, turn, bound 16      1,340,762    14,695,890    233 s     No error
+   lx_sched_pipe, turn, bound 16      1,226,391    13,258,355    1,195 s   No error
    =================================  ===========  ============  ========  ================
 
 Each model was also run once on a copy with one rule removed, to show that the
@@ -452,8 +456,9 @@ stands just past the bank of that column command. An ACT of any bank
 between that bank and bank 0 in turn order then wins the tie with bank 0's
 ACT. A stream of column commands to bank 1 and of misses to banks 2 to 7 can
 therefore keep bank 0's ACT losing for as long as the streams last. The case
-was found by reading the arbiter and was not reproduced in simulation. The
-slot arbiter was changed as in decision 13, and the model environment was
+was found by reading the arbiter, and the bank unit case ``pass_turn``
+(testbench document, section 4.10) later built it in simulation. The slot
+arbiter was changed as in decision 13, and the model environment was
 left as it was.
 
 Before the change, ``make model`` failed the bank bound at 8 on a second

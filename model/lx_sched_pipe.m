@@ -366,14 +366,16 @@ begin
       n_passed[b] := passed[b] + 1;
     end;
   end;
-  -- Both banks passed over at once take the turn older candidate first
+  -- Both banks passed over at once take the turn older candidate first. A
+  -- bank whose command goes in the step it is chosen takes no turn, which
+  -- would otherwise stay with its next command.
   if turn_on then
     if !long_want(turn_bank) | go[turn_bank] then
       n_turn_on := false;
     end;
   else
     for b : bank_t do
-      if passed[b] = PASS_LIMIT & long_want(b) &
+      if passed[b] = PASS_LIMIT & long_want(b) & !go[b] &
          !exists o : bank_t do
            o != b & passed[o] = PASS_LIMIT & long_want(o) &
            older[cand[o].entry][cand[b].entry]
