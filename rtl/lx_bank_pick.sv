@@ -417,7 +417,7 @@ module lx_bank_pick
           turn_valid <= 1'b0;
           turn_next  <= turn_bank + BANK_W'(1'b1);
         end
-      end else if (turn_found && !long_win[turn_pick]) begin
+      end else if (turn_found && !long_win[{1'b0, turn_pick}]) begin
         turn_valid <= 1'b1;
         turn_bank  <= turn_pick;
       end
