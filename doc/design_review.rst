@@ -226,10 +226,10 @@ row says otherwise.
      - The arbiter registers the winning proposal only, reset to zero, and the issue stage checks one candidate index
      - As C13
    * - C15
-     - The slot arbiter puts column commands before ACTs and breaks ties with a round-robin pointer that column winners also move. A stream of column commands to one bank and of misses to the banks after it in turn can keep another bank's ACT losing without bound. The scheduler pipeline model failed its bank bound on the two-bank form of this case (model document, section 7.6). The case was found by reading the arbiter and was not reproduced in simulation
+     - The slot arbiter puts column commands before ACTs and breaks ties with a round-robin pointer that column winners also move. A stream of column commands to one bank and of misses to the banks after it in turn can keep another bank's ACT losing without bound. The scheduler pipeline model failed its bank bound on the two-bank form of this case (model document, section 7.6). The case was found by reading the arbiter, and the bank unit case ``pass_turn`` later built it. There, with the turn removed, a bank's ACT lost the slot 64 times and waited 259 cycles. The first form of the turn was also granted to a bank whose ACT won in the same cycle, and the turn then stayed with that bank's column command, so the case saw ten ACTs lose five to eight times with no other bank waiting
      - Serious
-     - A bank whose four-CK command has lost the slot four times while it could issue takes a pass turn, one bank at a time, and issues ahead of the other banks. The pipeline model has the same turn, with a limit of two
-     - ``make model`` (bank bound of 16 cycles), bank unit test (random reads at 3200 MT/s, 90.8 % against 91.0 % before), assertion ``a_bank_progress``. With the turn, ``util_rd`` gives 79.1 % (79.7 % before), ``util_mix`` 70.6 % (70.2 %) and ``util_seq`` 99.0 %
+     - A bank whose four-CK command has lost the slot four times while it could issue takes a pass turn, one bank at a time, and issues ahead of the other banks. No turn goes to a bank whose command wins in the cycle it is found, and the specification states the one-cycle hand-over. The pipeline model has the same turn, with a limit of two
+     - ``make model`` (bank bound of 16 cycles), bank unit case ``pass_turn`` (no loss past the bound in 24 rounds, 2,354 with the turn removed), bank unit test (random reads at 3200 MT/s, 89.5 % against 90.8 % with the first form of the turn and 91.0 % before any), assertion ``a_bank_progress``. With the turn, ``util_rd`` gives 79.0 %, ``util_mix`` 72.8 % and ``util_seq`` 99.0 %, and these three, ``random`` and ``starve`` print the same lines as with the first form
    * - C16
      - The specification let a full write buffer hold the mode against the oldest read over the age cap, so masters that keep a write buffer full could hold that read back. The RTL already made only the aged entry's direction eligible, but no test or check bounded the read's wait
      - Moderate
