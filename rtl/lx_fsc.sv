@@ -42,10 +42,12 @@ module lx_fsc
     output lx_evt_t evt_o
 );
 
-  // Reset is registered once more here, so its net stays within this unit
+  // Reset is registered once more here, so its net stays within this unit.
+  // The flop is kept because flat synthesis would otherwise merge it with the
+  // identical reset flops of the other units into one.
   logic rst_n;
 
-  always_ff @(posedge clk) rst_n <= rst_in_n;
+  (* keep *) always_ff @(posedge clk) rst_n <= rst_in_n;
 
   localparam int TIMER_W = 20;
   localparam logic [PRE_CNT_W-1:0] PRE_LIMIT = PRE_CNT_W'(PRE_MR_MAX);

@@ -30,10 +30,12 @@ module lx_optab
     lx_dly_if.optab dly
 );
 
-  // Reset is registered once more here, so its net stays within this unit
+  // Reset is registered once more here, so its net stays within this unit.
+  // The flop is kept because flat synthesis would otherwise merge it with the
+  // identical reset flops of the other units into one.
   logic rst_n;
 
-  always_ff @(posedge clk) rst_n <= rst_in_n;
+  (* keep *) always_ff @(posedge clk) rst_n <= rst_in_n;
 
   // ---------------------------------------------------------------------------
   // APB transfer

@@ -15,10 +15,12 @@ module lx_refresh
     output logic refresh_issued_o
 );
 
-  // Reset is registered once more here, so its net stays within this unit
+  // Reset is registered once more here, so its net stays within this unit.
+  // The flop is kept because flat synthesis would otherwise merge it with the
+  // identical reset flops of the other units into one.
   logic rst_n;
 
-  always_ff @(posedge clk) rst_n <= rst_in_n;
+  (* keep *) always_ff @(posedge clk) rst_n <= rst_in_n;
 
   localparam int LEVEL_W = DEBT_W + 2;
   localparam int SUM_W = 16;
