@@ -261,6 +261,11 @@ row says otherwise.
      - Minor
      - Open. The refresh unit would have to withdraw a request that the bank unit has not yet taken, which changes the handshake between the two units
      - Listed in the README's known issues
+   * - C22
+     - In the flat synthesis of the block, Yosys merged the reset flops of the nine unit instances, which all sample ``top_rst_n``, into one flop of the sequencer. That flop drove the reset of every unit, against the reset tree of C10
+     - Moderate
+     - Each unit's reset register carries the ``keep`` attribute on its ``always_ff``, which opt_merge honours. A ``keep`` on the ``rst_n`` variable keeps only the net and does not stop the merge
+     - ``make synth``, whose netlist holds one ``rst_n`` flop in each of ``u_port0``, ``u_port1``, ``u_port2``, ``u_sched``, ``u_bank``, ``u_phyif``, ``u_refresh``, ``u_optab`` and ``u_fsc``, each fed by ``top_rst_n``. It has 187,835 cells, +446.2 ps of setup slack and -55.0 ps of hold slack, against 187,929 cells, +445.7 ps and -55.0 ps with the merged flop
 
 5. Review of the clock waits and the reset of one instance
 ==========================================================
