@@ -261,6 +261,11 @@ row says otherwise.
      - Minor
      - In the first cycle in which the sequencer blocks, the refresh unit withdraws a request that is neither urgent nor a catch-up REFAB, and the bank unit issues a refresh only while its request still stands, as it already did for sequence and power-state commands. A refusal in the bank unit alone would have left the request standing, and the catch-up, which ends only with no request standing, would never have raised its REFAB. Interface specification section 6 states what happens to such a refresh
      - Refresh unit test (a pull-in REFPB raised zero to three cycles before a change, in the cycle the change starts and before a firmware command), bank unit test (a REFPB withdrawn after each lead up to its ack, one of them in the cycle its slot would be taken), assertions ``a_withdrawn_when_blocked`` and ``a_blocked_issue`` in the refresh checker and ``a_refpb_acked`` in the bank checker. Both refresh assertions fired in the refresh unit test on a copy of the refresh unit without the withdrawal, and in ``dvfs_overhead`` (three non-urgent REFPB on each instance on seed 35), and the bank unit test failed on a copy of the bank unit without the liveness term. ``dvfs_basic``, ``dvfs_overhead``, ``dvfs_refresh_limit``, ``dvfs_corner``, ``dvfs_stress``, ``refresh_reads``, ``power_refresh_limits`` and ``dvfs_reset_one`` pass
+   * - C22
+     - In the flat synthesis of the block, Yosys merged the reset flops of the nine unit instances, which all sample ``top_rst_n``, into one flop of the sequencer. That flop drove the reset of every unit, against the reset tree of C10
+     - Moderate
+     - Each unit's reset register carries the ``keep`` attribute on its ``always_ff``, which opt_merge honours. A ``keep`` on the ``rst_n`` variable keeps only the net and does not stop the merge
+     - ``make synth``, whose netlist holds one ``rst_n`` flop in each of ``u_port0``, ``u_port1``, ``u_port2``, ``u_sched``, ``u_bank``, ``u_phyif``, ``u_refresh``, ``u_optab`` and ``u_fsc``, each fed by ``top_rst_n``. It has 187,835 cells, +446.2 ps of setup slack and -55.0 ps of hold slack, against 187,929 cells, +445.7 ps and -55.0 ps with the merged flop
 
 5. Review of the clock waits and the reset of one instance
 ==========================================================
