@@ -41,6 +41,7 @@ connects by name. The ports are listed below.
    ``phy_wrdata*``         in   Write data, enable and mask
    ``phy_rddata*``         out  Read data and valid
    ``phy_dram_reset_n``    in   DRAM reset pin
+   ``clock_ack``           in   Clock-controller acknowledge (``clkc_ack_i``)
    ``phy_dly_*``           \-   Delay-code port, PHY side
    ``error_count``         out  Violations seen so far
    ``refresh_debt``        out  Refresh debt in per-bank units
@@ -105,8 +106,9 @@ gap seen.
    Reset                         No command while the reset pin is low, PDX first after
                                  its release
    Clock change                  CKE low from a PDE for tCKELCK of the old clock before a
-                                 clock change, and tCKCKEH of the new clock from the change
-                                 to the next PDX
+                                 clock change, no acknowledge sampled before the new clock
+                                 runs, and tCKCKEH of the new clock from the acknowledge to
+                                 the next PDX
    ============================  ===========================================================
 
 The rule that REFPB of bank b keeps away any command to bank b for tRFCpb is
@@ -115,11 +117,13 @@ applied to ACT, RD, WR, PRE and REFPB of that bank and to every all-bank command
 for tRPpb.
 
 The clock-controller model changes the period only at a rising edge, so the
-change instant is the first rising edge of the new period. Both gaps are
-counted in CK at the pins, and the PHY command delay that firmware adds to
-T_CKELCK is not part of the check. A clock change while CKE is high (active
-or self-refresh) is also a violation. A change while the reset pin is low is
-not checked.
+change instant is the first rising edge of the new period. tCKCKEH is counted
+from the start of the first cycle in which ``clock_ack`` is sampled high, as
+the controller counts it, and an acknowledge that is sampled before the change
+instant is a violation. Both gaps are counted in CK at the pins, and the PHY
+command delay that firmware adds to T_CKELCK is not part of the check. A clock
+change while CKE is high (active or self-refresh) is also a violation. A
+change while the reset pin is low is not checked.
 
 1.4 Write and read data
 -----------------------
@@ -228,7 +232,7 @@ measurement subtracts it.
 
 The trace also records the settling waits of every clock change in
 ``settle_log``, with ``settle_size()`` entries. One runs from the last PDE to
-the change and the other from the change to the next PDX, each cut off at
+the change and the other from the acknowledge to the next PDX, each cut off at
 tCKELCK or tCKCKEH.
 
 1.10 Control functions
@@ -411,8 +415,11 @@ the same way as the PMIC model. Its ports are listed below.
 
 The delay of an answer is the lock time, 500 ns by default. An ack changes the
 period, which takes effect at the next rising edge, so every period between
-two rising edges belongs to one select code. A code that belongs to no point is
-reported and answered with nack. ``set_boot(code)`` sets the clock before reset
+two rising edges belongs to one select code. The acknowledge rises with that
+edge, after it has been sampled, so the new clock runs for a whole period
+before the requester first samples the acknowledge high. A nack is given at
+the end of the delay. A code that belongs to no point is reported and answered
+with nack. ``set_boot(code)`` sets the clock before reset
 is released and takes effect at the next rising edge. The boot clock is
 point 0's by default (``BOOT_SEL``). ``busy_ns`` is as in the PMIC model.
 

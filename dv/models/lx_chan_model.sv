@@ -24,6 +24,7 @@ module lx_chan_model
     output logic        [NUM_PHASES-1:0][PHASE_DATA_W-1:0] phy_rddata,
     output logic        [NUM_PHASES-1:0]                   phy_rddata_valid,
     input  logic                                           phy_dram_reset_n,
+    input  logic                                           clock_ack,
     input  logic                                           phy_dly_req,
     input  logic                                           phy_dly_we,
     input  logic        [ DLY_IDX_W-1:0]                   phy_dly_idx,
@@ -274,6 +275,8 @@ module lx_chan_model
   stamp_t                          pdx_stamp;
   stamp_t                          switch_stamp;
   stamp_t                          change_stamp;
+  stamp_t                          ack_stamp;
+  bit                              ack_high;
   bit                              change_open;
 
   function automatic stamp_t never();
@@ -311,6 +314,7 @@ module lx_chan_model
     pdx_stamp       = never();
     switch_stamp    = never();
     change_stamp    = never();
+    ack_stamp       = never();
     change_open     = 1'b0;
     rd_bl32         = 1'b0;
     wr_bl32         = 1'b0;
@@ -612,7 +616,8 @@ module lx_chan_model
   // ---------------------------------------------------------------------------
   // The change instant is the first edge with the new period, which started
   // the cycle that has just closed. CKE must have been low for tCKELCK of the
-  // old clock by then. A DRAM in reset is not checked.
+  // old clock by then, and the acknowledge must not have been sampled before
+  // that cycle. A DRAM in reset is not checked.
   function automatic void check_clock_change();
     int gap;
     clock_changed = 1'b0;
@@ -620,6 +625,12 @@ module lx_chan_model
     change_open   = 1'b0;
     if (!powered || in_reset) return;
     change_open = 1'b1;
+    if (ack_high && ack_stamp.ck >= 0 && ack_stamp.ck < change_stamp.ck)
+      report($sformatf(
+             "clock change at CK %0d after its acknowledge, sampled from CK %0d",
+             change_stamp.ck,
+             ack_stamp.ck
+             ));
     if (power_state != PWR_PD && power_state != PWR_SRPD) begin
       report($sformatf("clock change at CK %0d with CKE high", change_stamp.ck));
       return;
@@ -636,21 +647,34 @@ module lx_chan_model
     log_settle(pde_stamp.ps, change_stamp.ps, old_ckelck * old_tck_ps);
   endfunction
 
-  // A PDX needs tCKCKEH of the new clock after a change
+  // A PDX needs tCKCKEH of the new clock from the start of the first cycle
+  // in which the clock acknowledge is sampled high. The clock change itself
+  // is the origin only if it came later, which is reported above.
   function automatic void check_clock_settled();
-    int seen;
-    if (change_stamp.ck < 0) return;
-    seen = cur_ck - change_stamp.ck;
+    int     seen;
+    stamp_t origin;
+    origin = (ack_stamp.ck > change_stamp.ck) ? ack_stamp : change_stamp;
+    if (origin.ck < 0) return;
+    seen = cur_ck - origin.ck;
     if (seen < need_ckckeh)
       report($sformatf(
-             "%s: tCKCKEH after the clock change at CK %0d needs %0d CK, seen %0d",
+             "%s: tCKCKEH after the clock acknowledge at CK %0d needs %0d CK, seen %0d",
              cur_label(),
-             change_stamp.ck,
+             origin.ck,
              need_ckckeh,
              seen
              ));
-    if (change_open) log_settle(change_stamp.ps, cur_ps, need_ckckeh * tck_ps);
+    if (change_open) log_settle(origin.ps, cur_ps, need_ckckeh * tck_ps);
     change_open = 1'b0;
+  endfunction
+
+  function automatic void sample_clock_ack();
+    if (clock_ack !== 1'b1) begin
+      ack_high = 1'b0;
+      return;
+    end
+    if (!ack_high && powered && !in_reset) ack_stamp = '{ck: cycle * NUM_PHASES, ps: cycle_start_ps};
+    ack_high = 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1292,6 +1316,7 @@ module lx_chan_model
     clock_changed     = 1'b0;
     old_tck_ps        = 0.0;
     old_ckelck        = 0;
+    ack_high          = 1'b0;
     need_ckelck       = CKELCK_NCK[0];
     need_ckckeh       = CKCKEH_NCK[0];
     powered           = 1'b0;
@@ -1336,6 +1361,7 @@ module lx_chan_model
       power_state       = PWR_PD;
     end
     if (clock_changed) check_clock_change();
+    sample_clock_ack();
 
     if (was_powered) begin
       for (int p = 0; p < NUM_PHASES; p++) if (phy_cmd[p] != 4'(CMD_NOP)) do_command(p);

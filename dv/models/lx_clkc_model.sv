@@ -164,10 +164,15 @@ module lx_clkc_model
     end
     if (withdrawn) return;
 
+    // The new period starts at the next rising edge, and the acknowledge
+    // rises with that edge, so the clock is stable when the requester first
+    // samples it. The nonblocking assignment keeps the edge itself from
+    // sampling it.
     if (plan.kind == ANSWER_ACK) begin
       sel_now   = entry.code;
       period_ps = period_of_sel(entry.code);
-      ack       = 1'b1;
+      @(posedge clk);
+      ack <= 1'b1;
     end else begin
       nack = 1'b1;
     end
@@ -178,12 +183,12 @@ module lx_clkc_model
     if (req !== 1'b1) #(late_hold_ns * 1ns);
     else wait (req !== 1'b1);
     #(release_ns * 1ns);
-    ack  = 1'b0;
+    ack <= 1'b0;
     nack = 1'b0;
   endtask
 
   initial begin
-    ack  = 1'b0;
+    ack <= 1'b0;
     nack = 1'b0;
     forever begin
       wait (req === 1'b1);

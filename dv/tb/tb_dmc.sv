@@ -337,6 +337,7 @@ module tb_dmc;
         .phy_rddata      (phy_rddata[inst]),
         .phy_rddata_valid(phy_rddata_valid[inst]),
         .phy_dram_reset_n(phy_dram_reset_n[inst]),
+        .clock_ack       (clkc_ack),
         .phy_dly_req     (phy_dly_req[inst]),
         .phy_dly_we      (phy_dly_we[inst]),
         .phy_dly_idx     (phy_dly_idx[inst]),

@@ -39,6 +39,8 @@ module tb_chan_model;
   int unsigned                                    clkc_errors;
   logic                                           clkc_req;
   logic        [           7:0]                   clkc_sel;
+  logic                                           clkc_ack;
+  logic                                           extra_ack = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Models
@@ -49,7 +51,7 @@ module tb_chan_model;
       .clk        (clk),
       .req        (clkc_req),
       .sel        (clkc_sel),
-      .ack        (),
+      .ack        (clkc_ack),
       .nack       (),
       .sel_code   (),
       .error_count(clkc_errors)
@@ -71,6 +73,7 @@ module tb_chan_model;
       .phy_rddata      (phy_rddata),
       .phy_rddata_valid(phy_rddata_valid),
       .phy_dram_reset_n(phy_dram_reset_n),
+      .clock_ack       (clkc_ack || extra_ack),
       .phy_dly_req     (phy_dly_req),
       .phy_dly_we      (phy_dly_we),
       .phy_dly_idx     (phy_dly_idx),
@@ -252,6 +255,30 @@ module tb_chan_model;
                                                             u_clkc.sel_code))
   endtask
 
+  // PDE in slot 0 of cycle t and a clock request in cycle t + 1, as above.
+  // The channel model also sees an acknowledge of the testbench's own in
+  // cycle t + ack_cycle, and PDX comes in pdx_slot of cycle t + pdx_cycle.
+  task automatic ack_case(string what, int target, int ack_cycle, int pdx_cycle, int pdx_slot,
+                          int expected);
+    int errors_before;
+    errors_before = model_errors;
+    put(0, CMD_PDE);
+    step();
+    clkc_req <= 1'b1;
+    clkc_sel <= CLK_SEL[target];
+    for (int c = 1; c <= pdx_cycle; c++) begin
+      extra_ack <= (c == ack_cycle);
+      if (c == pdx_cycle) put(pdx_slot, CMD_PDX);
+      step();
+      clkc_req <= 1'b0;
+    end
+    extra_ack <= 1'b0;
+    idle(8);
+    `FAIL_IF(model_errors - errors_before != expected,
+             $sformatf("%s gave %0d model errors, expected %0d", what,
+                       model_errors - errors_before, expected))
+  endtask
+
   // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
@@ -365,6 +392,13 @@ module tb_chan_model;
     clock_case("clock change 5 CK after PDE at point 1, PDX 3 CK after it", 0, 1'b1, 3, 3, 0);
     clock_case("clock change with CKE high", 1, 1'b0, 0, 0, 1);
     clock_case("clock change back to point 0", 0, 1'b1, 3, 3, 0);
+
+    // The acknowledge must not come before the new clock, and tCKCKEH counts
+    // from the first cycle that samples it
+    ack_case("acknowledge sampled a cycle before the new clock", 1, 1, 2, 3, 1);
+    ack_case("PDX 2 CK after a later acknowledge", 0, 5, 5, 2, 1);
+    ack_case("PDX 3 CK after a later acknowledge", 1, 5, 5, 3, 0);
+    ack_case("clock change back to point 0 with a later acknowledge", 0, 5, 6, 0, 0);
 
     // Result
     `FAIL_IF(clkc_errors != 0, $sformatf("clock model reported %0d errors", clkc_errors))
