@@ -26,6 +26,7 @@ module tb_dmc;
   logic             [ NUM_PORTS-1:0]                   urgent               [NUM_INST];
   logic                                                irq_event            [NUM_INST];
   logic                                                irq_error            [NUM_INST];
+  bit                                                  debt_check           [NUM_INST];
 
   logic                                                dvfs_req             [NUM_INST];
   logic             [   POINT_W-1:0]                   dvfs_point           [NUM_INST];
@@ -351,6 +352,27 @@ module tb_dmc;
         .fsp_op          (chan_fsp_op[inst]),
         .fsp_wr          (chan_fsp_wr[inst])
     );
+
+    lx_change_refresh_mon #(
+        .INST(inst)
+    ) u_change_mon (
+        .clk             (clk),
+        .rst_n           (inst_rst_n[inst]),
+        .enable          (debt_check[inst]),
+        .role            (role[inst]),
+        .dvfs_req        (dvfs_req[inst]),
+        .dvfs_ack        (dvfs_ack[inst]),
+        .dvfs_status     (dvfs_status[inst]),
+        .peer_req        (peer_req[PEER]),
+        .peer_done       (peer_done[inst]),
+        .aw_ready        ({axi[2].awready, axi[1].awready, axi[0].awready}),
+        .ar_ready        ({axi[2].arready, axi[1].arready, axi[0].arready}),
+        .phy_cmd         (phy_cmd[inst]),
+        .phy_cmd_bank    (phy_cmd_bank[inst]),
+        .phy_dram_reset_n(phy_dram_reset_n[inst]),
+        .refresh_debt    (chan_debt[inst]),
+        .running_point   (chan_point[inst])
+    );
   end
 
   // ---------------------------------------------------------------------------
@@ -369,7 +391,6 @@ module tb_dmc;
   longint       last_edge_time = -1;
   bit           edge_log_on = 1'b0;
   longint       edge_log                            [       $];
-  bit           debt_check                          [NUM_INST];
   int           debt_high                           [NUM_INST];
   int           debt_low                            [NUM_INST];
   longint       debt_peak                           [NUM_INST];
@@ -592,9 +613,13 @@ module tb_dmc;
     if (inst == LEADER) begin
       g_inst[0].u_chan.set_refresh(3'(fw.ref_rate), fw.ref_postpone, fw.ref_pullin, DEBT_SLACK);
       g_inst[0].u_chan.set_spdesc(SP_ADDR, SP_WR_BIT, SP_OP_BIT);
+      g_inst[0].u_change_mon.configure(fw.ref_postpone, fw.ref_pullin, fw.ref_rate,
+                                       fw.ref_all_bank);
     end else begin
       g_inst[1].u_chan.set_refresh(3'(fw.ref_rate), fw.ref_postpone, fw.ref_pullin, DEBT_SLACK);
       g_inst[1].u_chan.set_spdesc(SP_ADDR, SP_WR_BIT, SP_OP_BIT);
+      g_inst[1].u_change_mon.configure(fw.ref_postpone, fw.ref_pullin, fw.ref_rate,
+                                       fw.ref_all_bank);
     end
   endfunction
 
@@ -889,6 +914,8 @@ module tb_dmc;
   function automatic void end_test();
     longint checked = 0;
     print_traces();
+    g_inst[0].u_change_mon.finish();
+    g_inst[1].u_change_mon.finish();
     for (int inst = 0; inst < NUM_INST; inst++) begin
       if (chan_errors[inst] != 0)
         lx_error($sformatf("channel model %0d counted %0d rule violations", inst, chan_errors[inst]
