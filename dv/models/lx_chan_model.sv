@@ -673,7 +673,8 @@ module lx_chan_model
       ack_high = 1'b0;
       return;
     end
-    if (!ack_high && powered && !in_reset) ack_stamp = '{ck: cycle * NUM_PHASES, ps: cycle_start_ps};
+    if (!ack_high && powered && !in_reset)
+      ack_stamp = '{ck: cycle * NUM_PHASES, ps: cycle_start_ps};
     ack_high = 1'b1;
   endfunction
 

@@ -9,22 +9,22 @@ module lx_change_refresh_mon
 #(
     parameter int INST = 0
 ) (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input bit                                    enable,
-    input logic [           1:0]                 role,
-    input logic                                  dvfs_req,
-    input logic                                  dvfs_ack,
-    input logic [           5:0]                 dvfs_status,
-    input logic                                  peer_req,
-    input logic                                  peer_done,
-    input logic [ NUM_PORTS-1:0]                 aw_ready,
-    input logic [ NUM_PORTS-1:0]                 ar_ready,
-    input logic [NUM_PHASES-1:0][           3:0] phy_cmd,
-    input logic [NUM_PHASES-1:0][    BANK_W-1:0] phy_cmd_bank,
-    input logic                                  phy_dram_reset_n,
-    input int                                    refresh_debt,
-    input int                                    running_point
+    input logic                              clk,
+    input logic                              rst_n,
+    input bit                                enable,
+    input logic [           1:0]             role,
+    input logic                              dvfs_req,
+    input logic                              dvfs_ack,
+    input logic [           5:0]             dvfs_status,
+    input logic                              peer_req,
+    input logic                              peer_done,
+    input logic [ NUM_PORTS-1:0]             aw_ready,
+    input logic [ NUM_PORTS-1:0]             ar_ready,
+    input logic [NUM_PHASES-1:0][       3:0] phy_cmd,
+    input logic [NUM_PHASES-1:0][BANK_W-1:0] phy_cmd_bank,
+    input logic                              phy_dram_reset_n,
+    input int                                refresh_debt,
+    input int                                running_point
 );
 
   // The channel model's interval timer may lag the controller's by one unit
@@ -61,32 +61,32 @@ module lx_change_refresh_mon
   // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  window_e state = WINDOW_IDLE;
-  longint  cycle = 0;
-  longint  request_cycle;
-  longint  earliest_cycle;
-  bit      committed;
-  bit      prestaged;
-  bit      entered_sr;
-  string   suspects[$];
+  window_e                 state = WINDOW_IDLE;
+  longint                  cycle = 0;
+  longint                  request_cycle;
+  longint                  earliest_cycle;
+  bit                      committed;
+  bit                      prestaged;
+  bit                      entered_sr;
+  string                   suspects               [$];
 
   // Refresh since the last SRX, for the rule of section 4.2
-  bit      sr_exited = 1'b0;
-  bit      refab_since_srx;
-  logic [NUM_BANKS-1:0] refpb_since_srx;
+  bit                      sr_exited = 1'b0;
+  bit                      refab_since_srx;
+  logic    [NUM_BANKS-1:0] refpb_since_srx;
 
   // Debt and clock point before the commands of the cycle
-  int      debt_before = 0;
-  int      point_before = -1;
+  int                      debt_before = 0;
+  int                      point_before = -1;
 
   // Figures
-  int      windows = 0;
-  int      allowed_urgent = 0;
-  int      allowed_catch_up = 0;
-  int      allowed_before_sre = 0;
-  int      violations = 0;
-  longint  open_delay_min = -1;
-  longint  open_delay_max = -1;
+  int                      windows = 0;
+  int                      allowed_urgent = 0;
+  int                      allowed_catch_up = 0;
+  int                      allowed_before_sre = 0;
+  int                      violations = 0;
+  longint                  open_delay_min = -1;
+  longint                  open_delay_max = -1;
 
   // Taken at the falling edge, because the channel model updates the debt at
   // the rising edge in no fixed order with this module
@@ -193,8 +193,8 @@ module lx_change_refresh_mon
         check_refresh(cmd, int'(phy_cmd_bank[phase]), phase, debt);
       case (cmd)
         CMD_PREA: if (state == WINDOW_OPEN) committed = 1'b1;
-        CMD_MRW: if (state == WINDOW_OPEN && committed) prestaged = 1'b1;
-        CMD_SRE: if (state == WINDOW_OPEN) entered_sr = 1'b1;
+        CMD_MRW:  if (state == WINDOW_OPEN && committed) prestaged = 1'b1;
+        CMD_SRE:  if (state == WINDOW_OPEN) entered_sr = 1'b1;
         CMD_REFPB: begin
           refpb_since_srx[phy_cmd_bank[phase]] = 1'b1;
           debt -= 1;
@@ -208,7 +208,7 @@ module lx_change_refresh_mon
           refab_since_srx = 1'b0;
           refpb_since_srx = '0;
         end
-        default: ;
+        default:  ;
       endcase
     end
   endfunction
@@ -237,7 +237,7 @@ module lx_change_refresh_mon
 
       // Request and its end
       request = (role == ROLE_FOLLOWER) ? peer_req : dvfs_req;
-      answer = (role == ROLE_FOLLOWER) ? peer_done : dvfs_ack;
+      answer  = (role == ROLE_FOLLOWER) ? peer_done : dvfs_ack;
       if (request === 1'b1 && request_last !== 1'b1 && state != WINDOW_OPEN) begin
         state          = WINDOW_ARMED;
         request_cycle  = cycle;
