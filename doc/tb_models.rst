@@ -415,9 +415,9 @@ the same way as the PMIC model. Its ports are listed below.
 
 The delay of an answer is the lock time, 500 ns by default. An ack changes the
 period, which takes effect at the next rising edge, so every period between
-two rising edges belongs to one select code. The acknowledge rises with that
-edge, after it has been sampled, so the new clock runs for a whole period
-before the requester first samples the acknowledge high. A nack is given at
+two rising edges belongs to one select code. The acknowledge rises just after
+that edge, so the new clock runs for a whole period before the requester
+first samples the acknowledge high. A nack is given at
 the end of the delay. A code that belongs to no point is reported and answered
 with nack. ``set_boot(code)`` sets the clock before reset
 is released and takes effect at the next rising edge. The boot clock is
