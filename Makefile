@@ -24,7 +24,29 @@ all: lint elab test
 # unit and top-level test on its instrumented builds and fails if any fails,
 # so the plain test builds would only repeat those runs. The regression list
 # holds the run of top-dvfs_1000, so that it runs beside the other cases.
-ci: lint elab coverage regress formal mutants
+# After lint and elaboration the checks run in three streams side by side,
+# each check as a plain sub-make with its own log, printed once it ends. The
+# mutants follow coverage, so that their builds do not add to the memory of
+# the two top-level builds. A jobserver would make Verilator drop its own -j,
+# so none is used.
+CI_STREAMS   := "coverage mutants" regress formal
+CI_CHECKS    := coverage mutants regress formal
+
+ci: lint elab
+	@mkdir -p $(BUILD)/ci
+	@rm -f $(BUILD)/ci/*.rc
+	@for stream in $(CI_STREAMS); do \
+	  ( for check in $$stream; do \
+	      begin=$$(date +%s); \
+	      $(MAKE) --no-print-directory $$check > $(BUILD)/ci/$$check.log 2>&1; rc=$$?; \
+	      echo $$rc > $(BUILD)/ci/$$check.rc; \
+	      flock $(BUILD)/ci/print.lock sh -c "cat $(BUILD)/ci/$$check.log; \
+	        echo '$$check: exit $$rc after $$(( $$(date +%s) - begin )) s'"; \
+	    done ) & \
+	done; wait
+	@failed=""; for check in $(CI_CHECKS); do \
+	  [ "$$(cat $(BUILD)/ci/$$check.rc 2>/dev/null)" = 0 ] || failed="$$failed $$check"; \
+	done; echo "ci: failed:$${failed:- none}"; [ -z "$$failed" ]
 
 # Compiler cache, for the many builds of one tree and the mutant copies above
 # all. The generated headers are new on every build, so their times are not

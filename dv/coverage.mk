@@ -12,9 +12,15 @@ COV_PAR      ?= $(JOBS)
 
 # The channel model unit holds no shipped RTL
 COV_UNITS    := $(filter-out chan_model,$(UNITS))
-# A case listed as a known issue would add no data, so it is not run here
-COV_RUNS     := $(addprefix unit-,$(COV_UNITS)) \
-                $(addprefix top-,$(filter-out $(TOP_KNOWN),$(TOP_NAMES)))
+# A case listed as a known issue would add no data, so it is not run here.
+# The longest runs start first, so that the pool never waits on a long run
+# started last.
+COV_LONG     := dvfs_reset_one power_refresh_limits dvfs_park_abort dvfs_reset_steps \
+                power_bursty starve power_slots dvfs_abort_steps random \
+                dvfs_standalone_abort id_order strobes
+COV_TOP      := $(filter-out $(TOP_KNOWN),$(filter $(TOP_NAMES),$(COV_LONG)) \
+                  $(filter-out $(COV_LONG),$(TOP_NAMES)))
+COV_RUNS     := $(addprefix top-,$(COV_TOP)) $(addprefix unit-,$(COV_UNITS))
 
 # Cover module bound into a unit testbench, if the unit has one
 cov_module    = $(wildcard rtl/chk/lx_$(if $(filter regs,$(1)),optab,$(1))_cov.sv)

@@ -89,7 +89,7 @@ top-run-%:
 # case listed as "known: <test>:<seed>" or "known: <test>" is reported and not
 # counted.
 REGRESS_LIST   ?= dv/tests/cases/regress_seeds.txt
-REGRESS_JOBS   ?= 8
+REGRESS_JOBS   ?= $(JOBS)
 REGRESS_DIR    := $(TOP_DIR)/regress
 REGRESS_LIMIT  ?= 1800
 REGRESS_KNOWN  := $(strip $(shell sed -n 's/^known: *//p' dv/tests/cases/known_issues.txt 2>/dev/null))
