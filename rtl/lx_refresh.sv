@@ -296,7 +296,10 @@ module lx_refresh
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       round_q      <= '0;
-      refab_seen_q <= 1'b0;
+
+      // Start with the rule met, because reset also resets and initializes
+      // the DRAM and leaves no SRX that a refresh must follow
+      refab_seen_q <= 1'b1;
       pb_seen_q    <= '0;
       was_sr_q     <= 1'b0;
     end else begin

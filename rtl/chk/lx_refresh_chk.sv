@@ -81,7 +81,9 @@ module lx_refresh_chk
       was_active_q <= 1'b0;
       req_q        <= 1'b0;
       blocked_q    <= 1'b0;
-      srx_refab_q  <= 1'b0;
+
+      // Met after reset, as in the design, since reset also resets the DRAM
+      srx_refab_q  <= 1'b1;
       srx_banks_q  <= '0;
       round_q      <= '0;
     end else begin

@@ -573,7 +573,7 @@ module tb_refresh;
       timer           <= 0;
       idle_count      <= 0;
       was_sr          <= 1'b0;
-      refab_since_srx <= 1'b0;
+      refab_since_srx <= 1'b1;
       banks_since_srx <= '0;
       round_banks     <= '0;
       wake_pending    <= 0;
