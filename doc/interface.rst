@@ -349,7 +349,8 @@ The states below also bind.
   the descriptor register (section 8.4).
 * RL and WL are from 4 to 60 CK.
 * Between a SRX and the next SRE there is at least one REFAB, or one REFPB to
-  each of the eight banks.
+  each of the eight banks. The first SRE after reset needs no refresh, because
+  the DRAM is reset with the controller and initialized again (section 9.1).
 
 4.3 Refresh debt
 ----------------
