@@ -261,6 +261,11 @@ row says otherwise.
      - Minor
      - In the first cycle in which the sequencer blocks, the refresh unit withdraws a request that is neither urgent nor a catch-up REFAB, and the bank unit issues a refresh only while its request still stands, as it already did for sequence and power-state commands. A refusal in the bank unit alone would have left the request standing, and the catch-up, which ends only with no request standing, would never have raised its REFAB. Interface specification section 6 states what happens to such a refresh
      - Refresh unit test (a pull-in REFPB raised zero to three cycles before a change, in the cycle the change starts and before a firmware command), bank unit test (a REFPB withdrawn after each lead up to its ack, one of them in the cycle its slot would be taken), assertions ``a_withdrawn_when_blocked`` and ``a_blocked_issue`` in the refresh checker and ``a_refpb_acked`` in the bank checker. Both refresh assertions fired in the refresh unit test on a copy of the refresh unit without the withdrawal, and in ``dvfs_overhead`` (three non-urgent REFPB on each instance on seed 35), and the bank unit test failed on a copy of the bank unit without the liveness term. ``dvfs_basic``, ``dvfs_overhead``, ``dvfs_refresh_limit``, ``dvfs_corner``, ``dvfs_stress``, ``refresh_reads``, ``power_refresh_limits`` and ``dvfs_reset_one`` pass
+   * - C22
+     - The refresh unit and the refresh checker started from no refresh seen since self-refresh exit, so the first SRE after every reset waited for a REFAB, although reset leaves no SRX behind it. In the first change after reset this REFAB held the pre-stage back by tRFCab (448 CK at point 0). Found on ``dvfs_basic`` (seed 31), where each instance issued it after the change's PREA at a debt of 3 and 4
+     - Minor
+     - Both start with the rule met after reset. The reset of one instance of a pair also resets that instance's DRAM, so the same holds there. Interface specification section 4.2 states that the first SRE after reset needs no refresh
+     - Refresh unit test, whose model also starts with the rule met. On a copy with the old reset value in the refresh unit and its checker, the test failed with 21 refreshes raised below the due level while an idle entry was due, and mutant M05 is still killed. In ``dvfs_basic`` (seed 31) both instances now go from the first change's PREA to its first MRW with no REFAB. The ``dvfs_overhead`` figures are unchanged. The bank and fsc unit tests and the ``dvfs_basic``, ``dvfs_abort``, ``dvfs_overhead``, ``dvfs_reset_steps``, ``dvfs_reset_one``, ``dvfs_stress``, ``power_bursty``, ``power_wake``, ``power_reset``, ``power_refresh_limits`` and ``reset`` top tests pass
 
 5. Review of the clock waits and the reset of one instance
 ==========================================================
