@@ -266,6 +266,11 @@ row says otherwise.
      - Moderate
      - Each unit's reset register carries the ``keep`` attribute on its ``always_ff``, which opt_merge honours. A ``keep`` on the ``rst_n`` variable keeps only the net and does not stop the merge
      - ``make synth``, whose netlist holds one ``rst_n`` flop in each of ``u_port0``, ``u_port1``, ``u_port2``, ``u_sched``, ``u_bank``, ``u_phyif``, ``u_refresh``, ``u_optab`` and ``u_fsc``, each fed by ``top_rst_n``. It has 187,835 cells, +446.2 ps of setup slack and -55.0 ps of hold slack, against 187,929 cells, +445.7 ps and -55.0 ps with the merged flop
+   * - C23
+     - The refresh unit and the refresh checker started from no refresh seen since self-refresh exit, so the first SRE after every reset waited for a REFAB, although reset leaves no SRX behind it. In the first change after reset this REFAB held the pre-stage back by tRFCab (448 CK at point 0). Found on ``dvfs_basic`` (seed 31), where each instance issued it after the change's PREA at a debt of 3 and 4
+     - Minor
+     - Both start with the rule met after reset. The reset of one instance of a pair also resets that instance's DRAM, so the same holds there. Interface specification section 4.2 states that the first SRE after reset needs no refresh
+     - Refresh unit test, whose model also starts with the rule met. On a copy with the old reset value in the refresh unit and its checker, the test failed with 21 refreshes raised below the due level while an idle entry was due, and mutant M05 is still killed. In ``dvfs_basic`` (seed 31) both instances now go from the first change's PREA to its first MRW with no REFAB. The ``dvfs_overhead`` figures are unchanged. The bank and fsc unit tests and the ``dvfs_basic``, ``dvfs_abort``, ``dvfs_overhead``, ``dvfs_reset_steps``, ``dvfs_reset_one``, ``dvfs_stress``, ``power_bursty``, ``power_wake``, ``power_reset``, ``power_refresh_limits`` and ``reset`` top tests pass
 
 5. Review of the clock waits and the reset of one instance
 ==========================================================
