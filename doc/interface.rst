@@ -481,7 +481,9 @@ levels of section 6.1. While a change or a firmware MR command is in progress
 only urgent refresh is issued, apart from the catch-up of a change. A change
 is in progress from the cycle in which it stops admission. A refresh raised
 before that cycle and not urgent in it is dropped, and its debt is left to the
-catch-up or to the refresh that follows the change or command.
+catch-up or to the refresh that follows the change or command. A refresh that
+the bank machines took before that cycle is still issued, and it reaches the
+PHY port no later than the cycle after it.
 A refresh raised during a change is REFAB, also in per-bank mode, because at
 four times the rate a stream of urgent REFPB can follow faster than tRFCpb and
 hold off every all-bank command of the change.

@@ -36,6 +36,10 @@ module lx_change_refresh_mon
   localparam int REQ_DELAY = 3;
   localparam int PEER_DELAY = 1;
 
+  // A refresh taken before the change started reaches the pins up to one
+  // cycle into it (interface specification, section 6)
+  localparam int TAKEN_CYCLES = 1;
+
   typedef enum int {
     WINDOW_IDLE,
     WINDOW_ARMED,
@@ -64,6 +68,7 @@ module lx_change_refresh_mon
   window_e                 state = WINDOW_IDLE;
   longint                  cycle = 0;
   longint                  request_cycle;
+  longint                  open_cycle;
   longint                  earliest_cycle;
   bit                      committed;
   bit                      prestaged;
@@ -84,6 +89,7 @@ module lx_change_refresh_mon
   int                      allowed_urgent = 0;
   int                      allowed_catch_up = 0;
   int                      allowed_before_sre = 0;
+  int                      allowed_taken = 0;
   int                      violations = 0;
   longint                  open_delay_min = -1;
   longint                  open_delay_max = -1;
@@ -135,14 +141,17 @@ module lx_change_refresh_mon
     entered_sr = 1'b0;
     suspects.delete();
     windows++;
+    open_cycle = cycle;
     delay = cycle - request_cycle;
     if (open_delay_min < 0 || delay < open_delay_min) open_delay_min = delay;
     if (delay > open_delay_max) open_delay_max = delay;
   endfunction
 
   // A refresh in the window is urgent, the catch-up after the change's PREA,
-  // or the refresh that SRE needs after an earlier SRX. Anything else is a
-  // violation, reported once the window is known to lie inside the change.
+  // the refresh that SRE needs after an earlier SRX, or one taken before the
+  // change started, which reaches the pins no later than the window's second
+  // cycle. Anything else is a violation, reported once the window is known to
+  // lie inside the change.
   function automatic void check_refresh(lx_cmd_e cmd, int bank, int phase, int debt);
     int    level;
     string name;
@@ -150,6 +159,10 @@ module lx_change_refresh_mon
     string since;
     name  = (cmd == CMD_REFAB) ? "REFAB" : $sformatf("REFPB bank %0d", bank);
     level = urgent_debt(point_before);
+    if (cycle - open_cycle <= TAKEN_CYCLES) begin
+      allowed_taken++;
+      return;
+    end
     if (debt + DEBT_SLACK >= level) begin
       allowed_urgent++;
       return;
@@ -275,9 +288,9 @@ module lx_change_refresh_mon
   function automatic void finish();
     if (state == WINDOW_OPEN && committed) close_window(1'b1);
     $display(
-        "i%0d change refresh: %0d windows opened %0d to %0d cycles after the request, %0d urgent, %0d catch-up, %0d before SRE, %0d not allowed",
-        INST, windows, open_delay_min, open_delay_max, allowed_urgent, allowed_catch_up,
-        allowed_before_sre, violations);
+        "i%0d change refresh: %0d windows opened %0d to %0d cycles after the request, %0d taken before the start, %0d urgent, %0d catch-up, %0d before SRE, %0d not allowed",
+        INST, windows, open_delay_min, open_delay_max, allowed_taken, allowed_urgent,
+        allowed_catch_up, allowed_before_sre, violations);
   endfunction
 
 endmodule

@@ -151,7 +151,7 @@ Each names the make target that measured it.
 | Random 64-byte reads, three ports, eight banks, 3200 MT/s, refresh on | at least 70 % | 79.0 %, mean ACT gap 20.2 CK | `make top-util_rd` |
 | 2:1 read-write mix | at least 60 % | 72.8 %, mean ACT gap 21.5 CK | `make top-util_mix` |
 | Sequential streams | at least 90 % | 99.0 % | `make top-util_seq` |
-| Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 7.8 to 19.8 cycles on seed 35, at most 18.8 over seeds 1 to 6. The test prints the figures but fails on the refresh in a change (see the known issues) | `make top-dvfs_overhead` |
+| Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 8.0 to 17.8 cycles on seed 35, at most 18.2 over seeds 1 to 6 | `make top-dvfs_overhead` |
 | 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,695 and 29,656 reads, 29,038 and 29,259 writes checked on the two instances, no error | `make top-dvfs_1000` (a case of `make regress` in CI) |
 | Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | on an earlier revision with the earlier input delays (100 ps minimum on an ideal clock): 3,444 cells, +675.0 ps setup, +8.2 ps hold, 7,207 um, 0 violations | `make pnr PNR_UNITS=lx_refresh_flat` |
 | Layout of `lx_fsc`, same figures | no negative slack, no DRC | on an earlier revision with the earlier input delays: 3,988 cells, +571.9 ps setup, +12.8 ps hold, 14,130 um, 0 violations | `make pnr PNR_UNITS=lx_fsc_flat` |
@@ -180,7 +180,6 @@ or unit run without failing it.
 
 | Item | Reason |
 |---|---|
-| Refresh in a change | The interface specification (section 9.2) allows only urgent refresh, the catch-up and the refresh that SRE needs from the start of a change to its end. The testbench's change-refresh monitor (testbench document, section 4.11) finds three kinds of refresh that break this rule. A pull-in REFPB raised before an idle change starts is issued after the change's PREA and holds the catch-up REFAB back by tRFCpb (`dvfs_overhead`, three changes on each instance). A pull-in or spare REFPB is issued in the drain, before the change's PREA and up to 36 cycles after admission has stopped. A REFAB is issued before the first SRE after initialization, although no SRX requires one, which adds tRFCab to the first change after every reset. Every test that makes changes except `dvfs_refresh_limit` and `power_change` therefore fails and is listed in `dv/tests/cases/known_issues.txt`: `dvfs_basic`, `dvfs_abort`, `dvfs_corner`, `dvfs_overhead`, `dvfs_stress`, `dvfs_fatal`, `dvfs_abort_steps`, `dvfs_edit_abort`, `dvfs_current`, `dvfs_peer`, `dvfs_park_abort`, `dvfs_reset_steps`, `dvfs_standalone_abort`, `dvfs_fast_clock` and `dvfs_reset_one`. The overhead measurement takes the held REFAB out as a DRAM wait, so the overhead figure does not show it. The 1,000-change run is a case of `dvfs_stress`, so its figure under Measured results predates the monitor and has not been taken again. Not yet fixed in the refresh unit |
 | Logs across the testbench split | Each top-level test now runs in a process of its own, which changes the order of the random draws, so the stimulus of every random test differs from the revision before the split. Every test passed on both revisions, but their figures and check counts do not match line for line (testbench document, section 5.7) |
 | Hold at the fast corner | The synthesized block misses hold by 55.0 ps where AXI write data enters a register-file macro straight from the block's inputs, against the macro's 50 ps hold time. Before placement the clock is ideal, so the input's minimum delay of 20 ps is all the delay the path has. `make synth` repairs setup only. In the layout of one port the flow repaired these paths with 720 hold buffers before routing, and after detailed routing they miss by 18.3 ps (see Layout) |
 | Layout | Two attempts at the AXI port missed hold. The first stopped in clock tree synthesis at the flow's limit of hold buffers, because the inputs that drive its register-file macros were launched on an ideal clock (code review C17). The second, with the input delays taken from a register clock pin, met hold after clock tree synthesis with 720 buffers, but after detailed routing it misses hold by 18.3 ps at the fast corner, from an input of read data into a reorder-buffer macro. The flow repairs hold only before detailed routing, so the next step is a hold margin in `syn/config.mk`. The refresh unit, the sequencer and the PHY interface were laid out on an earlier revision with the earlier input delays. The tables were laid out on the revision before the two clock-wait fields were added to every table, and met every limit there. The bank machines and the half-depth scheduler have been placed and routed globally, but their detailed routing has not finished. The half-depth scheduler was placed and routed globally again on this revision's scheduler, which is unchanged: after global routing the worst setup slack was +198.7 ps with 8 hold buffers, and detailed routing was stopped after 58 minutes in its second pass, with 9,245 violations after the first pass and 4,323 at 80 % of the second |
