@@ -260,7 +260,7 @@ row says otherwise.
      - A pull-in REFPB whose request was raised before a change starts was still issued after the change's PREA, against the rule of interface specification section 9.2 that only urgent refresh and the catch-up are issued from the start of a change. It held the catch-up REFAB back by tRFCpb. Found in the trace of ``dvfs_overhead``
      - Minor
      - In the first cycle in which the sequencer blocks, the refresh unit withdraws a request that is neither urgent nor a catch-up REFAB, and the bank unit issues a refresh only while its request still stands, as it already did for sequence and power-state commands. A refusal in the bank unit alone would have left the request standing, and the catch-up, which ends only with no request standing, would never have raised its REFAB. Interface specification section 6 states what happens to such a refresh
-     - Refresh unit test (a pull-in REFPB raised zero to three cycles before a change, in the cycle the change starts and before a firmware command), bank unit test (a REFPB withdrawn after each lead up to its ack, one of them in the cycle its slot would be taken), assertions ``a_withdrawn_when_blocked`` and ``a_blocked_issue`` in the refresh checker and ``a_refpb_acked`` in the bank checker. Both refresh assertions fired in the refresh unit test on a copy of the refresh unit without the withdrawal, and in ``dvfs_overhead`` (three non-urgent REFPB on each instance on seed 35), and the bank unit test failed on a copy of the bank unit without the liveness term. ``dvfs_basic``, ``dvfs_overhead``, ``dvfs_refresh_limit``, ``dvfs_corner``, ``dvfs_stress``, ``refresh_reads``, ``power_refresh_limits`` and ``dvfs_reset_one`` pass. The change-refresh monitor of the testbench (testbench document, section 4.11), written from the specification alone, failed 15 change tests before the fix, with pull-in and spare REFPB both in the drain and after the PREA. With the fix it reports none. It allows a refresh that the bank machines took before the change started and that reaches the PHY port in the change's first two cycles, which interface specification section 6 now states
+     - Refresh unit test (a pull-in REFPB raised zero to three cycles before a change, in the cycle the change starts and before a firmware command), bank unit test (a REFPB withdrawn after each lead up to its ack, one of them in the cycle its slot would be taken), assertions ``a_withdrawn_when_blocked`` and ``a_blocked_issue`` in the refresh checker and ``a_refpb_acked`` in the bank checker. Both refresh assertions fired in the refresh unit test on a copy of the refresh unit without the withdrawal, and in ``dvfs_overhead`` (three non-urgent REFPB on each instance on seed 35), and the bank unit test failed on a copy of the bank unit without the liveness term. ``dvfs_basic``, ``dvfs_overhead``, ``dvfs_refresh_limit``, ``dvfs_corner``, ``dvfs_stress``, ``refresh_reads``, ``power_refresh_limits`` and ``dvfs_reset_one`` pass. The change-refresh monitor of the testbench (testbench document, section 4.11), written from the specification alone, failed 15 change tests before this fix and that of C23, with pull-in and spare REFPB both in the drain and after the PREA. With both fixes it reports none. It allows a refresh that the bank machines took before the change started and that reaches the PHY port in the change's first two cycles, which interface specification section 6 now states
    * - C22
      - In the flat synthesis of the block, Yosys merged the reset flops of the nine unit instances, which all sample ``top_rst_n``, into one flop of the sequencer. That flop drove the reset of every unit, against the reset tree of C10
      - Moderate
