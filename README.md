@@ -39,7 +39,7 @@ The commands below run from the repository root.
 
 | Command | What it does |
 |---|---|
-| `make ci` | The test command, as run by CI: `lint`, `elab`, `coverage`, `regress`, `formal` and `mutants`. Every unit and top-level test runs once there, on the coverage builds, and the regression list holds the run of `top-dvfs_1000` |
+| `make ci` | The test command, as run by CI: `lint` and `elab`, then three streams side by side, `coverage` followed by `mutants`, `regress`, and `formal`. Every unit and top-level test runs once there, on the coverage builds, and the regression list holds the run of `top-dvfs_1000`. Each check's log is printed with its time once it ends |
 | `make lint` | Verilator `-Wall` and slang on the shipped file list |
 | `make elab` | Yosys elaboration, failing on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | Unit testbenches and the top-level tests, the latter run in parallel on one build (`make top-<name>` runs one) |
