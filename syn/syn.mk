@@ -4,6 +4,7 @@
 SYN_WORK   := $(abspath $(BUILD)/syn)
 PNR_WORK   := $(abspath $(BUILD)/pnr)
 ORFS_MAKE  := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) LX_ROOT=$(CURDIR)
+NUM_CORES  ?= 4
 PNR_UNITS  ?= lx_refresh_flat lx_fsc_flat lx_phyif_flat lx_axi_port_flat lx_optab_flat \
               lx_bank_flat lx_sched_reduced_flat
 
@@ -25,4 +26,4 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 pnr-%: flow-home
 	@mkdir -p $(PNR_WORK)
 	/usr/bin/time -f "wall %e s, peak %M KB" -o $(PNR_WORK)/$*.time \
-	  $(ORFS_MAKE) WORK_HOME=$(PNR_WORK) LX_UNIT=$* NUM_CORES=4
+	  $(ORFS_MAKE) WORK_HOME=$(PNR_WORK) LX_UNIT=$* NUM_CORES=$(NUM_CORES)
