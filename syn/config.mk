@@ -34,6 +34,23 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan and placement
-# The sequencer has more pins than the perimeter of a 45 % core holds
-export CORE_UTILIZATION   ?= $(if $(filter lx_fsc_flat,$(LX_UNIT)),20,45)
+export CORE_UTILIZATION   ?= 45
 export PLACE_DENSITY      ?= 0.55
+
+# The sequencer has more pins than the perimeter of a 45 % core holds
+ifeq ($(LX_UNIT),lx_fsc_flat)
+  export CORE_UTILIZATION  = 20
+endif
+
+# Detailed routing of these two did not converge at 45 %
+ifneq ($(filter lx_bank_flat lx_sched_reduced_flat,$(LX_UNIT)),)
+  export CORE_UTILIZATION  = 30
+  export PLACE_DENSITY     = 0.40
+endif
+
+# Hold margin
+# Detailed routing cost the AXI port 18.3 ps of hold at its macro inputs, and
+# the flow repairs hold only before it, so repair aims 30 ps above zero.
+ifeq ($(LX_UNIT),lx_axi_port_flat)
+  export HOLD_SLACK_MARGIN = 30
+endif
