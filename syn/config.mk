@@ -50,7 +50,8 @@ endif
 
 # Hold margin
 # Detailed routing cost the AXI port 18.3 ps of hold at its macro inputs, and
-# the flow repairs hold only before it, so repair aims 30 ps above zero.
+# the flow repairs hold only before it, so repair aims 20 ps above zero. A
+# 30 ps margin stopped clock tree synthesis at the flow's hold buffer limit.
 ifeq ($(LX_UNIT),lx_axi_port_flat)
-  export HOLD_SLACK_MARGIN = 30
+  export HOLD_SLACK_MARGIN = 20
 endif
