@@ -42,7 +42,7 @@ ifeq ($(LX_UNIT),lx_fsc_flat)
   export CORE_UTILIZATION  = 20
 endif
 
-# Detailed routing of these two did not converge at 45 %
+# Detailed routing of these two did not finish at 45 %
 ifneq ($(filter lx_bank_flat lx_sched_reduced_flat,$(LX_UNIT)),)
   export CORE_UTILIZATION  = 30
   export PLACE_DENSITY     = 0.40
@@ -54,4 +54,9 @@ endif
 # 30 ps margin stopped clock tree synthesis at the flow's hold buffer limit.
 ifeq ($(LX_UNIT),lx_axi_port_flat)
   export HOLD_SLACK_MARGIN = 20
+endif
+
+# The bank machines missed hold by 0.6 ps after detailed routing without one
+ifeq ($(LX_UNIT),lx_bank_flat)
+  export HOLD_SLACK_MARGIN = 10
 endif
