@@ -103,7 +103,12 @@ identical), tables, bank machines and scheduler. The scheduler is past 40,000
 cells, so it is laid out at half depth (16 entries, `syn/lx_sched_reduced_flat.sv`),
 and the full-depth unit is timed by `make synth` only. The sequencer's core is
 set to 20 % utilization, because its pins do not fit the perimeter of a 45 %
-core.
+core. The bank machines and the half-depth scheduler are laid out at 30 %
+utilization with a placement density of 0.40, because their detailed routing
+did not finish at 45 %. The AXI port's hold is repaired to a margin of 20 ps
+before routing, because detailed routing took 18.3 ps of hold from its macro
+inputs. `NUM_CORES` on the make command line sets the flow's threads (4 by
+default).
 
 Every input is taken to come from a flop on the same clock tree, so its delays
 are counted from the clock at one of the block's own register clock pins,
@@ -153,11 +158,13 @@ Each names the make target that measured it.
 | Sequential streams | at least 90 % | 99.0 % | `make top-util_seq` |
 | Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 9.0 to 17.5 cycles on seed 35, at most 17.5 over seeds 1 to 6 | `make top-dvfs_overhead` |
 | 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,695 and 29,656 reads, 29,038 and 29,259 writes checked on the two instances, no error | `make top-dvfs_1000` (a case of `make regress` in CI) |
-| Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | on an earlier revision with the earlier input delays (100 ps minimum on an ideal clock): 3,444 cells, +675.0 ps setup, +8.2 ps hold, 7,207 um, 0 violations | `make pnr PNR_UNITS=lx_refresh_flat` |
-| Layout of `lx_fsc`, same figures | no negative slack, no DRC | on an earlier revision with the earlier input delays: 3,988 cells, +571.9 ps setup, +12.8 ps hold, 14,130 um, 0 violations | `make pnr PNR_UNITS=lx_fsc_flat` |
+| Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | on a32a77a: 3,354 cells, +540.0 ps setup, +0.9 ps hold, 7,161 um, 0 violations, 5 min at a peak of 2.2 GB | `make pnr PNR_UNITS=lx_refresh_flat` |
+| Layout of `lx_fsc`, same figures | no negative slack, no DRC | on a32a77a: 4,641 cells, +348.8 ps setup, +5.8 ps hold, 16,913 um, 0 violations, 11 min at a peak of 2.8 GB | `make pnr PNR_UNITS=lx_fsc_flat` |
 | Layout of `lx_phyif`, same figures | no negative slack, no DRC | on an earlier revision with the earlier input delays: 19,243 cells, +414.8 ps setup, +11.6 ps hold, 74,414 um, 0 violations (before the reset register) | `make pnr PNR_UNITS=lx_phyif_flat` |
 | Layout of one `lx_axi_port`, same figures | no negative slack, no DRC | 19,010 cells with 4 macros, +398.2 ps setup, -18.3 ps hold at the fast corner (see the known issues), 105,309 um, 0 violations, 122 min at a peak of 6.9 GB | `make pnr PNR_UNITS=lx_axi_port_flat` |
 | Layout of `lx_optab`, same figures | no negative slack, no DRC | on the revision before the clock-wait table fields: 32,269 cells, +42.5 ps setup, +2.8 ps hold, 162,060 um, 0 violations, 171 min at a peak of 10.1 GB | `make pnr PNR_UNITS=lx_optab_flat` |
+| Layout of `lx_bank`, same figures | no negative slack, no DRC | on a32a77a: 25,272 cells, +50.2 ps setup, -0.6 ps hold at the fast corner (see the known issues), 115,822 um, 0 violations, 95 min at a peak of 8.6 GB | `make pnr PNR_UNITS=lx_bank_flat` |
+| Layout of `lx_sched` at half depth, same figures | no negative slack, no DRC | on a32a77a: 22,322 cells, +224.0 ps setup, +3.0 ps hold, 198,670 um, 0 violations, 89 min at a peak of 8.9 GB | `make pnr PNR_UNITS=lx_sched_reduced_flat` |
 | Cells after synthesis of the whole block, on the revision before the arbiter pass turn of code review C15 | none | 187,191 with 12 `fakeregfile_64x64` macros (3,298 s, 1.5 GB peak) | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +513.0 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
 | Worst hold slack, fast corner, same netlist | 0 ps or more | -55.0 ps (see the known issues) | `make synth` |
