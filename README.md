@@ -105,10 +105,12 @@ and the full-depth unit is timed by `make synth` only. The sequencer's core is
 set to 20 % utilization, because its pins do not fit the perimeter of a 45 %
 core. The bank machines and the half-depth scheduler are laid out at 30 %
 utilization with a placement density of 0.40, because their detailed routing
-did not finish at 45 %. The AXI port's hold is repaired to a margin of 20 ps
-before routing, because detailed routing took 18.3 ps of hold from its macro
-inputs. `NUM_CORES` on the make command line sets the flow's threads (4 by
-default).
+did not finish at 45 %. The flow repairs hold only before detailed routing,
+which then takes up to 18.3 ps of hold from a path. Hold is therefore repaired
+to a margin of 20 ps in the AXI port and 10 ps in the bank machines. A 30 ps
+margin in the AXI port stopped clock tree synthesis at the flow's limit of
+3,656 hold buffers. `NUM_CORES` on the make command line sets the flow's
+threads (4 by default).
 
 Every input is taken to come from a flop on the same clock tree, so its delays
 are counted from the clock at one of the block's own register clock pins,
@@ -161,9 +163,9 @@ Each names the make target that measured it.
 | Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | on a32a77a: 3,354 cells, +540.0 ps setup, +0.9 ps hold, 7,161 um, 0 violations, 5 min at a peak of 2.2 GB | `make pnr PNR_UNITS=lx_refresh_flat` |
 | Layout of `lx_fsc`, same figures | no negative slack, no DRC | on a32a77a: 4,641 cells, +348.8 ps setup, +5.8 ps hold, 16,913 um, 0 violations, 11 min at a peak of 2.8 GB | `make pnr PNR_UNITS=lx_fsc_flat` |
 | Layout of `lx_phyif`, same figures | no negative slack, no DRC | on an earlier revision with the earlier input delays: 19,243 cells, +414.8 ps setup, +11.6 ps hold, 74,414 um, 0 violations (before the reset register) | `make pnr PNR_UNITS=lx_phyif_flat` |
-| Layout of one `lx_axi_port`, same figures | no negative slack, no DRC | 19,010 cells with 4 macros, +398.2 ps setup, -18.3 ps hold at the fast corner (see the known issues), 105,309 um, 0 violations, 122 min at a peak of 6.9 GB | `make pnr PNR_UNITS=lx_axi_port_flat` |
+| Layout of one `lx_axi_port`, same figures | no negative slack, no DRC | on b5640e3: 19,625 cells with 4 macros, +392.7 ps setup, +4.6 ps hold, 108,652 um, 0 violations, 48 min at a peak of 7.0 GB | `make pnr PNR_UNITS=lx_axi_port_flat` |
 | Layout of `lx_optab`, same figures | no negative slack, no DRC | on the revision before the clock-wait table fields: 32,269 cells, +42.5 ps setup, +2.8 ps hold, 162,060 um, 0 violations, 171 min at a peak of 10.1 GB | `make pnr PNR_UNITS=lx_optab_flat` |
-| Layout of `lx_bank`, same figures | no negative slack, no DRC | on a32a77a: 25,272 cells, +50.2 ps setup, -0.6 ps hold at the fast corner (see the known issues), 115,822 um, 0 violations, 95 min at a peak of 8.6 GB | `make pnr PNR_UNITS=lx_bank_flat` |
+| Layout of `lx_bank`, same figures | no negative slack, no DRC | on 77af6f4: 25,482 cells, +53.6 ps setup, +6.8 ps hold, 115,910 um, 0 violations, 48 min at a peak of 9.0 GB | `make pnr PNR_UNITS=lx_bank_flat` |
 | Layout of `lx_sched` at half depth, same figures | no negative slack, no DRC | on a32a77a: 22,322 cells, +224.0 ps setup, +3.0 ps hold, 198,670 um, 0 violations, 89 min at a peak of 8.9 GB | `make pnr PNR_UNITS=lx_sched_reduced_flat` |
 | Cells after synthesis of the whole block, on the revision before the arbiter pass turn of code review C15 | none | 187,191 with 12 `fakeregfile_64x64` macros (3,298 s, 1.5 GB peak) | `make synth` |
 | Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +513.0 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
@@ -189,8 +191,8 @@ without failing it.
 |---|---|
 | Refresh at the start of a change | A pull-in REFPB whose request was raised before a change starts can still be issued after the change's PREA, although the interface specification (section 9.2) allows only urgent refresh and the catch-up from the start of a change. It holds the catch-up REFAB back by tRFCpb. The overhead measurement takes that wait out as a DRAM wait, so the figure does not show it. Found by reading the trace of `dvfs_overhead` and not yet fixed in the refresh unit |
 | Logs across the testbench split | Each top-level test now runs in a process of its own, which changes the order of the random draws, so the stimulus of every random test differs from the revision before the split. Every test passed on both revisions, but their figures and check counts do not match line for line (testbench document, section 5.7) |
-| Hold at the fast corner | The synthesized block misses hold by 55.0 ps where AXI write data enters a register-file macro straight from the block's inputs, against the macro's 50 ps hold time. Before placement the clock is ideal, so the input's minimum delay of 20 ps is all the delay the path has. `make synth` repairs setup only. In the layout of one port the flow repaired these paths with 720 hold buffers before routing, and after detailed routing they miss by 18.3 ps (see Layout) |
-| Layout | Two attempts at the AXI port missed hold. The first stopped in clock tree synthesis at the flow's limit of hold buffers, because the inputs that drive its register-file macros were launched on an ideal clock (code review C17). The second, with the input delays taken from a register clock pin, met hold after clock tree synthesis with 720 buffers, but after detailed routing it misses hold by 18.3 ps at the fast corner, from an input of read data into a reorder-buffer macro. The flow repairs hold only before detailed routing, so the next step is a hold margin in `syn/config.mk`. The refresh unit, the sequencer and the PHY interface were laid out on an earlier revision with the earlier input delays. The tables were laid out on the revision before the two clock-wait fields were added to every table, and met every limit there. The bank machines and the half-depth scheduler have been placed and routed globally, but their detailed routing has not finished. The half-depth scheduler was placed and routed globally again on this revision's scheduler, which is unchanged: after global routing the worst setup slack was +198.7 ps with 8 hold buffers, and detailed routing was stopped after 58 minutes in its second pass, with 9,245 violations after the first pass and 4,323 at 80 % of the second |
+| Hold at the fast corner | The synthesized block misses hold by 55.0 ps where AXI write data enters a register-file macro straight from the block's inputs, against the macro's 50 ps hold time. Before placement the clock is ideal, so the input's minimum delay of 20 ps is all the delay the path has. `make synth` repairs setup only. In the layout of one port, hold is repaired to a margin of 20 ps before routing (1,280 buffers), and the port meets hold after detailed routing (see Layout) |
+| Layout | The PHY interface was laid out on an earlier revision with the earlier input delays, and the tables on the revision before the two clock-wait fields were added to every table. Neither has been laid out again. Units without a hold margin keep little hold after detailed routing (+0.9 ps in the refresh unit, +3.0 ps in the half-depth scheduler). Without its margin the bank machines missed hold by 0.6 ps at the fast corner after detailed routing, from the input `timing[131]`. At 30 % utilization the half-depth scheduler still had 9,653 violations after the first routing pass, against 9,245 at 45 %, and reached none after seven passes, so the earlier attempt may have needed only more time |
 | Gate-level simulation | `make gl-sim` is not run in CI because its build takes about 24 minutes and 5 GB on the shared machine. More than half of the Verilator time is spent inlining the 255,000 cell instances, and one build was stopped by the kernel when the shared machine ran out of memory. Verilator models the netlist in two states with every flop started at a random value, and the library's flop tables are replaced by plain flop models, so unknown values are checked only by `make gl-reset`. The target has not been shown to fail on a changed netlist, because each build takes so long |
 | Scheduler waits | An urgent entry of the other direction waits while an aged entry holds the mode, as the interface specification, section 5, states. The bounds of that section rest on an assumed slack of 1,024 cycles, which has not been derived. The slot arbiter's pass turn (code review C15) was found by reading the arbiter and has not been reproduced in simulation, and the pipeline model checks it with a limit of two losses where the RTL uses four |
 | Late bank candidate | A candidate that changes in the cycle before a due row-hit read delays it by two cycles (24 CK instead of 16). The bank unit test therefore measures its row-hit gaps only after twice the age cap |
