@@ -159,7 +159,7 @@ Each names the make target that measured it.
 | 2:1 read-write mix | at least 60 % | 72.8 %, mean ACT gap 21.5 CK | `make top-util_mix` |
 | Sequential streams | at least 90 % | 99.0 % | `make top-util_seq` |
 | Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 8.0 to 17.8 cycles on seed 35, at most 18.2 over seeds 1 to 6 | `make top-dvfs_overhead` |
-| 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,695 and 29,656 reads, 29,038 and 29,259 writes checked on the two instances, no error | `make top-dvfs_1000` (a case of `make regress` in CI) |
+| 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,981 and 29,657 reads, 29,204 and 29,066 writes checked on the two instances, no error, and no refresh in a change that the specification does not allow | `make top-dvfs_1000` (a case of `make regress` in CI) |
 | Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | on a32a77a: 3,354 cells, +540.0 ps setup, +0.9 ps hold, 7,161 um, 0 violations, 5 min at a peak of 2.2 GB | `make pnr PNR_UNITS=lx_refresh_flat` |
 | Layout of `lx_fsc`, same figures | no negative slack, no DRC | on a32a77a: 4,641 cells, +348.8 ps setup, +5.8 ps hold, 16,913 um, 0 violations, 11 min at a peak of 2.8 GB | `make pnr PNR_UNITS=lx_fsc_flat` |
 | Layout of `lx_phyif`, same figures | no negative slack, no DRC | on an earlier revision with the earlier input delays: 19,243 cells, +414.8 ps setup, +11.6 ps hold, 74,414 um, 0 violations (before the reset register) | `make pnr PNR_UNITS=lx_phyif_flat` |
@@ -173,7 +173,7 @@ Each names the make target that measured it.
 | Port reorder-buffer proof, 4 slots, 2 IDs | unbounded, or a stated depth | PASS, unbounded by induction over 4 steps, in 26 s. The cover run takes 6 s and reaches a beat of the later visit after every slot has been allocated twice at step 10 | `make formal-axi_port` |
 | Netlist started from X in Icarus, `rst_n` low for two cycles, on revision df55aa3 | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported. A copy of the netlist with the reset taken off the flop of `pmic_vsel_o[0]` fails with 400 unknown samples | `make gl-reset`, and the copy with `GL_NETLIST` |
 | Netlist in Verilator with the platform's cell models, both instances, `random` test, seed 11, 60 bursts per port, 3200 MT/s, refresh on, on revision df55aa3 | test passes with reads checked and at least one refresh | passed. 84 reads and 96 writes checked on the leader, 87 and 93 on the follower, 15 and 18 refreshes, no unknown data. The target took 1,446 s with two jobs: 1,056 s in Verilator at a peak of 5.08 GB, about 370 s for the C++ at -O0, and 17 s for the 11 us of simulated time. A copy of the netlist with the D input of the flop of `phy_rddata` bit 77 tied low fails with 27 read-data errors | `make gl-sim`, and the copy with `GL_NETLIST` |
-| Line coverage of the shipped RTL over the unit tests and the top-level tests | at least 90 % | 99.0 % of 627 line points | `make coverage` |
+| Line coverage of the shipped RTL over the unit tests and the top-level tests | at least 90 % | 99.0 % of 628 line points | `make coverage` |
 | Branch coverage, same runs | at least 90 % | 99.0 % of 932 branch points | `make coverage` |
 | Cover points hit, same runs | every one | 193 of 193 | `make coverage` |
 
