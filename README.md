@@ -189,7 +189,7 @@ or unit run without failing it.
 
 | Item | Reason |
 |---|---|
-| Logs across the testbench split | Each top-level test now runs in a process of its own, which changes the order of the random draws, so the stimulus of every random test differs from the revision before the split. Every test passed on both revisions, but their figures and check counts do not match line for line (testbench document, section 5.7). For the same reason a test's stimulus on the coverage build, where CI runs it, differs from that on the plain build of `make top-<name>`: on this revision `util_rd` gives 79.6 % and `util_mix` 69.5 % in CI's coverage runs, against the 79.0 % and 72.8 % of the plain build listed above. Both are above their targets |
+| Logs across the testbench split | Each top-level test now runs in a process of its own, which changes the order of the random draws, so the stimulus of every random test differs from the revision before the split. Every test passed on both revisions, but their figures and check counts do not match line for line (testbench document, section 5.7). A test's stimulus on the coverage build, where CI runs it, differs from that on the plain build of `make top-<name>`: on this revision `util_rd` gives 79.6 % and `util_mix` 69.5 % in CI's coverage runs, against the 79.0 % and 72.8 % of the plain build listed above. Both are above their targets. The cause is taken to be the same order of the random draws, which was not traced |
 | Hold at the fast corner | The synthesized block misses hold by 55.0 ps where AXI write data enters a register-file macro straight from the block's inputs, against the macro's 50 ps hold time. Before placement the clock is ideal, so the input's minimum delay of 20 ps is all the delay the path has. `make synth` repairs setup only. In the layout of one port, hold is repaired to a margin of 20 ps before routing (1,280 buffers), and the port meets hold after detailed routing (see Layout) |
 | Layout | The PHY interface was laid out on an earlier revision with the earlier input delays, and the tables on the revision before the two clock-wait fields were added to every table. Neither has been laid out again. Units without a hold margin keep little hold after detailed routing (+0.9 ps in the refresh unit, +3.0 ps in the half-depth scheduler). Without its margin the bank machines missed hold by 0.6 ps at the fast corner after detailed routing, from the input `timing[131]`. At 30 % utilization the half-depth scheduler still had 9,653 violations after the first routing pass, against 9,245 at 45 %, and reached none after seven passes, so the earlier attempt may have needed only more time. Every layout was made on the RTL of revision df55aa3 with the layout settings of its row. Since then the refresh unit withdraws a waiting refresh at the start of a change and starts with the self-refresh rule met (code review C21 and C23), the bank unit issues a refresh only while its request stands and grants the pass turn only to a bank that did not win (C15), and every unit keeps its reset flop (C22). None of these units has been laid out again on this revision |
 | Gate-level simulation | `make gl-sim` is not run in CI because its build takes about 24 minutes and 5 GB on the shared machine. More than half of the Verilator time is spent inlining the 188,000 cell instances, and one build was stopped by the kernel when the shared machine ran out of memory. Verilator models the netlist in two states with every flop started at a random value, and the library's flop tables are replaced by plain flop models, so unknown values are checked only by `make gl-reset` |
