@@ -240,11 +240,12 @@ package lx_tb_points_pkg;
     return (lead / power + 2 > 127) ? 127 : lead / power + 2;
   endfunction
 
-  // Debt at which refresh turns urgent, per-bank mode
-  function automatic int urgent_level(int point, int rate, int postpone, int pullin);
+  // Debt at which refresh turns urgent, where cost is one refresh in units
+  // (1 per-bank, 8 all-bank)
+  function automatic int urgent_level(int point, int rate, int postpone, int pullin, int cost = 1);
     int level;
     level = postpone - refresh_margin(point, rate);
-    return (level > 1 - pullin) ? level : 1 - pullin;
+    return (level > cost - pullin) ? level : cost - pullin;
   endfunction
 
   // Debt at which a refresh is due in power-down, per-bank mode

@@ -102,16 +102,8 @@ module lx_change_refresh_mon
   end
 
   // ---------------------------------------------------------------------------
-  // Levels
+  // Refresh rule before SRE
   // ---------------------------------------------------------------------------
-  function automatic int urgent_debt(int point);
-    int level;
-    int cost;
-    cost  = all_bank ? NUM_BANKS : 1;
-    level = postpone - refresh_margin(point, rate);
-    return (level > cost - pullin) ? level : cost - pullin;
-  endfunction
-
   function automatic bit refresh_required();
     return sr_exited && !refab_since_srx && refpb_since_srx != '1;
   endfunction
@@ -158,7 +150,7 @@ module lx_change_refresh_mon
     string place;
     string since;
     name  = (cmd == CMD_REFAB) ? "REFAB" : $sformatf("REFPB bank %0d", bank);
-    level = urgent_debt(point_before);
+    level = urgent_level(point_before, rate, postpone, pullin, all_bank ? NUM_BANKS : 1);
     if (cycle - open_cycle <= TAKEN_CYCLES) begin
       allowed_taken++;
       return;
