@@ -92,7 +92,6 @@ function automatic bit turn_could_issue(input int b);
   for (int p = 0; p < NUM_PHASES; p++) begin
     longint t;
     bit     ok;
-    int     acts;
     t  = 4 * cycle + p;
     ok = t >= m_ca_free;
     foreach (history[i]) begin
@@ -100,12 +99,7 @@ function automatic bit turn_could_issue(input int b);
       g = min_gap(history[i], c, b, cand.best[b].bl32, cand.best[b].masked);
       if (g >= 0 && t < history[i].t + g) ok = 0;
     end
-    if (c == CMD_ACT) begin
-      acts = 0;
-      foreach (history[i])
-      if (history[i].cmd == CMD_ACT && history[i].t > t - tv(cur_timing.t_faw)) acts++;
-      if (acts >= 4) ok = 0;
-    end
+    if (c == CMD_ACT && acts_in_faw(t) >= 4) ok = 0;
     if (ok) return 1;
   end
   return 0;

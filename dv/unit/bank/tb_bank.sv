@@ -536,13 +536,21 @@ module tb_bank;
     return g;
   endfunction
 
+  // ACTs in the tFAW window that ends at CK t
+  function automatic int acts_in_faw(input longint t);
+    int acts;
+    acts = 0;
+    foreach (history[i])
+    if (history[i].cmd == CMD_ACT && history[i].t > t - tv(cur_timing.t_faw)) acts++;
+    return acts;
+  endfunction
+
   function automatic longint gap_max(input longint a, input longint b);
     return (a > b) ? a : b;
   endfunction
 
   task automatic model_command(input lx_cmd_t c, input longint t, input bit switch_op);
     int b;
-    int acts;
     bit all_closed;
     b          = int'(c.bank);
     all_closed = 1'b1;
@@ -601,12 +609,8 @@ module tb_bank;
     end
 
     // Four-activate window
-    if (c.cmd == CMD_ACT) begin
-      acts = 0;
-      foreach (history[i])
-      if (history[i].cmd == CMD_ACT && history[i].t > t - tv(cur_timing.t_faw)) acts++;
-      `FAIL_IF(acts >= 4, $sformatf("fifth ACT inside tFAW at CK %0d", t))
-    end
+    if (c.cmd == CMD_ACT)
+      `FAIL_IF(acts_in_faw(t) >= 4, $sformatf("fifth ACT inside tFAW at CK %0d", t))
 
     // Pair statistics
     if (c.cmd inside {CMD_PRE, CMD_PREA}) begin
