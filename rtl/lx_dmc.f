@@ -26,6 +26,9 @@ rtl/lx_fsc_dvfs.sv
 rtl/lx_fsc_cmd.sv
 rtl/lx_fsc_init.sv
 rtl/lx_fsc_chg.sv
+rtl/lx_fsc_peer.sv
+rtl/lx_fsc_clock.sv
+rtl/lx_fsc_result.sv
 rtl/lx_phyif_wr.sv
 rtl/lx_phyif_rd.sv
 rtl/lx_bank_timer.sv

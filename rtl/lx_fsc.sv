@@ -4,6 +4,7 @@
 
 module lx_fsc
   import lx_pkg::*;
+  import lx_fsc_pkg::*;
 (
     input logic clk,
     input logic rst_in_n,
@@ -220,18 +221,22 @@ module lx_fsc
   // ---------------------------------------------------------------------------
   // Frequency change
   // ---------------------------------------------------------------------------
-  logic       hs_pmic;
-  logic       hs_run;
-  logic       hs_next;
-  logic       hs_undo;
-  logic [7:0] old_pmic;
-  logic [7:0] old_clk;
-  logic       hs_clk_allow;
-  logic       hs_ack;
-  logic       hs_nack;
-  logic       hs_expire;
-  logic       hs_late_ack;
-  logic       hs_late_none;
+  logic                 hs_pmic;
+  logic                 hs_run;
+  logic                 hs_next;
+  logic                 hs_undo;
+  logic           [7:0] old_pmic;
+  logic           [7:0] old_clk;
+  logic                 hs_clk_allow;
+  logic                 hs_ack;
+  logic                 hs_nack;
+  logic                 hs_expire;
+  logic                 hs_late_ack;
+  logic                 hs_late_none;
+
+  lx_chg_step_t         chg_step;
+  lx_peer_view_t        peer_view;
+  lx_clock_wait_t       clock_wait;
 
   lx_fsc_chg #(
       .TIMER_W(TIMER_W)
@@ -240,7 +245,6 @@ module lx_fsc
       .rst_n           (rst_n),
       .role_i          (role_i),
       .to_drain_i      (cfg.gcfg.to_drain),
-      .to_peer_i       (cfg.gcfg.to_peer),
       .t_fc_i          (cfg.timing.t_fc),
       .init_idle_i     (!init_active),
       .init_done_i     (init_done),
@@ -251,11 +255,6 @@ module lx_fsc
       .request_i       (dvfs_pending),
       .request_point_i (dvfs_target),
       .take_o          (dvfs_take),
-      .respond_o       (dvfs_respond),
-      .result_o        (dvfs_result),
-      .cause_o         (dvfs_cause),
-      .reject_i        (dvfs_reject),
-      .reject_cause_i  (dvfs_reject_cause),
       .drained_i       (drained),
       .pwr_state_i     (seq.pwr_state),
       .catchup_done_i  (seq.ref_catchup_done),
@@ -264,8 +263,6 @@ module lx_fsc
       .tab_tck_i       (seq.tab.tck_ps),
       .tab_pmic_i      (seq.tab.pmic_code),
       .tab_clk_i       (seq.tab.clk_sel),
-      .tab_ckelck_i    (seq.tab.t_ckelck),
-      .tab_ckckeh_i    (seq.tab.t_ckckeh),
       .pre_count_i     (pre_count),
       .sw_count_i      (sw_count),
       .acked_i         (acked),
@@ -280,24 +277,15 @@ module lx_fsc
       .hs_undo_o       (hs_undo),
       .old_pmic_o      (old_pmic),
       .old_clk_o       (old_clk),
-      .clk_allow_o     (hs_clk_allow),
       .hs_ack_i        (hs_ack),
       .hs_nack_i       (hs_nack),
       .hs_expire_i     (hs_expire),
       .hs_late_ack_i   (hs_late_ack),
       .hs_late_none_i  (hs_late_none),
-      .peer_req_o      (peer_req_o),
-      .peer_point_o    (peer_point_o),
-      .peer_tag_o      (peer_tag_o),
-      .peer_cmd_o      (peer_cmd_o),
-      .peer_park_o     (peer_park_o),
-      .peer_done_o     (peer_done_o),
-      .peer_req_i      (peer_req_i),
       .peer_point_i    (peer_point_i),
-      .peer_tag_i      (peer_tag_i),
-      .peer_cmd_i      (peer_cmd_i),
-      .peer_park_i     (peer_park_i),
-      .peer_done_i     (peer_done_i),
+      .peer_i          (peer_view),
+      .wait_i          (clock_wait),
+      .step_o          (chg_step),
       .idle_o          (chg_idle),
       .adm_stop_o      (seq.adm_stop),
       .pm_block_o      (chg_pm_block),
@@ -311,11 +299,63 @@ module lx_fsc
       .cur_point_o     (cur_point),
       .fsp_op_o        (fsp_op),
       .fsp_wr_o        (seq.fsp_wr),
-      .fatal_o         (fatal),
-      .last_result_o   (seq.last_result),
-      .last_cause_o    (seq.last_cause),
-      .last_target_o   (seq.last_target),
-      .evt_o           (chg_evt)
+      .fatal_o         (fatal)
+  );
+
+  lx_fsc_peer #(
+      .TIMER_W(TIMER_W)
+  ) u_peer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .role_i      (role_i),
+      .to_peer_i   (cfg.gcfg.to_peer),
+      .init_done_i (init_done),
+      .step_i      (chg_step),
+      .target_i    (target),
+      .fatal_i     (fatal),
+      .view_o      (peer_view),
+      .peer_req_o  (peer_req_o),
+      .peer_point_o(peer_point_o),
+      .peer_tag_o  (peer_tag_o),
+      .peer_cmd_o  (peer_cmd_o),
+      .peer_park_o (peer_park_o),
+      .peer_done_o (peer_done_o),
+      .peer_req_i  (peer_req_i),
+      .peer_tag_i  (peer_tag_i),
+      .peer_cmd_i  (peer_cmd_i),
+      .peer_park_i (peer_park_i),
+      .peer_done_i (peer_done_i)
+  );
+
+  lx_fsc_clock u_clock (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .is_leader_i (role_i == ROLE_LEADER),
+      .step_i      (chg_step),
+      .undo_i      (hs_undo),
+      .tab_ckelck_i(seq.tab.t_ckelck),
+      .tab_ckckeh_i(seq.tab.t_ckckeh),
+      .wait_o      (clock_wait),
+      .clk_allow_o (hs_clk_allow)
+  );
+
+  lx_fsc_result u_result (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .role_i         (role_i),
+      .step_i         (chg_step),
+      .done_missed_i  (peer_view.done_missed),
+      .target_i       (target),
+      .reject_i       (dvfs_reject),
+      .reject_cause_i (dvfs_reject_cause),
+      .request_point_i(dvfs_target),
+      .respond_o      (dvfs_respond),
+      .result_o       (dvfs_result),
+      .cause_o        (dvfs_cause),
+      .last_result_o  (seq.last_result),
+      .last_cause_o   (seq.last_cause),
+      .last_target_o  (seq.last_target),
+      .evt_o          (chg_evt)
   );
 
   lx_fsc_pwr #(

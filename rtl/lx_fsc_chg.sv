@@ -1,5 +1,5 @@
 // =============================================================================
-// lx_fsc_chg.sv : frequency change, abort and peer port
+// lx_fsc_chg.sv : frequency change and abort
 // =============================================================================
 
 module lx_fsc_chg
@@ -15,24 +15,18 @@ module lx_fsc_chg
 
     // Configuration
     input logic [TIMER_W-1:0] to_drain_i,
-    input logic [TIMER_W-1:0] to_peer_i,
     input logic [  TIM_W-1:0] t_fc_i,
 
     // Initialization, firmware commands and requests
-    input  logic                          init_idle_i,
-    input  logic                          init_done_i,
-    input  logic                          init_start_i,
-    input  logic                          init_finish_i,
-    input  logic            [POINT_W-1:0] boot_point_i,
-    input  logic                          mr_waiting_i,
-    input  logic                          request_i,
-    input  logic            [POINT_W-1:0] request_point_i,
-    output logic                          take_o,
-    output logic                          respond_o,
-    output lx_dvfs_result_e               result_o,
-    output lx_cause_e                     cause_o,
-    input  logic                          reject_i,
-    input  lx_cause_e                     reject_cause_i,
+    input  logic               init_idle_i,
+    input  logic               init_done_i,
+    input  logic               init_start_i,
+    input  logic               init_finish_i,
+    input  logic [POINT_W-1:0] boot_point_i,
+    input  logic               mr_waiting_i,
+    input  logic               request_i,
+    input  logic [POINT_W-1:0] request_point_i,
+    output logic               take_o,
 
     // Channel and tables
     input logic                    drained_i,
@@ -43,8 +37,6 @@ module lx_fsc_chg
     input logic    [ TCK_PS_W-1:0] tab_tck_i,
     input logic    [          7:0] tab_pmic_i,
     input logic    [          7:0] tab_clk_i,
-    input logic    [    TIM_W-1:0] tab_ckelck_i,
-    input logic    [    TIM_W-1:0] tab_ckckeh_i,
     input logic    [PRE_CNT_W-1:0] pre_count_i,
     input logic    [ SW_CNT_W-1:0] sw_count_i,
 
@@ -63,46 +55,33 @@ module lx_fsc_chg
     output logic       hs_undo_o,
     output logic [7:0] old_pmic_o,
     output logic [7:0] old_clk_o,
-    output logic       clk_allow_o,
     input  logic       hs_ack_i,
     input  logic       hs_nack_i,
     input  logic       hs_expire_i,
     input  logic       hs_late_ack_i,
     input  logic       hs_late_none_i,
 
-    // Peer port
-    output logic               peer_req_o,
-    output logic [POINT_W-1:0] peer_point_o,
-    output logic               peer_tag_o,
-    output logic [        1:0] peer_cmd_o,
-    output logic               peer_park_o,
-    output logic               peer_done_o,
-    input  logic               peer_req_i,
-    input  logic [POINT_W-1:0] peer_point_i,
-    input  logic               peer_tag_i,
-    input  logic [        1:0] peer_cmd_i,
-    input  logic               peer_park_i,
-    input  logic               peer_done_i,
+    // Peer port and clock waits
+    input  logic           [POINT_W-1:0] peer_point_i,
+    input  lx_peer_view_t                peer_i,
+    input  lx_clock_wait_t               wait_i,
+    output lx_chg_step_t                 step_o,
 
     // Sequence control and status
-    output logic                          idle_o,
-    output logic                          adm_stop_o,
-    output logic                          pm_block_o,
-    output logic                          pm_wake_o,
-    output logic                          ref_catchup_o,
-    output logic                          load_req_o,
-    output logic                          counters_clear_o,
-    output logic                          ref_restart_o,
-    output logic                          chg_busy_o,
-    output logic            [POINT_W-1:0] target_o,
-    output logic            [POINT_W-1:0] cur_point_o,
-    output logic                          fsp_op_o,
-    output logic                          fsp_wr_o,
-    output logic                          fatal_o,
-    output lx_dvfs_result_e               last_result_o,
-    output lx_cause_e                     last_cause_o,
-    output logic            [POINT_W-1:0] last_target_o,
-    output lx_evt_t                       evt_o
+    output logic               idle_o,
+    output logic               adm_stop_o,
+    output logic               pm_block_o,
+    output logic               pm_wake_o,
+    output logic               ref_catchup_o,
+    output logic               load_req_o,
+    output logic               counters_clear_o,
+    output logic               ref_restart_o,
+    output logic               chg_busy_o,
+    output logic [POINT_W-1:0] target_o,
+    output logic [POINT_W-1:0] cur_point_o,
+    output logic               fsp_op_o,
+    output logic               fsp_wr_o,
+    output logic               fatal_o
 );
 
   typedef enum logic [4:0] {
@@ -143,136 +122,62 @@ module lx_fsc_chg
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Clock waits
-  // ---------------------------------------------------------------------------
-  localparam int WAIT_W = TIM_W + 2;
-  localparam logic [WAIT_W-1:0] CMD_TO_PHY = WAIT_W'(2'd2);
-  localparam logic [WAIT_W-1:0] SETTLE_LAG = WAIT_W'(3'd4);
-  localparam logic [WAIT_W-1:0] PARK_TO_PDE = WAIT_W'(2'd2);
-
-  // The bank unit may place a PDE in any slot, so slot 3 is taken
-  function automatic logic [WAIT_W-1:0] after_slot3(logic [TIM_W-1:0] ck);
-    return (WAIT_W'(ck) + WAIT_W'(3'd6)) >> 2;
-  endfunction
-
-  function automatic logic [WAIT_W-1:0] whole_cycles(logic [TIM_W-1:0] ck);
-    return (WAIT_W'(ck) + WAIT_W'(2'd3)) >> 2;
-  endfunction
-
-  // The synchronizer, the timer load and the output register already cover
-  // SETTLE_LAG cycles of T_CKCKEH
-  function automatic logic [WAIT_W-1:0] settle_cycles(logic [TIM_W-1:0] ck);
-    return (whole_cycles(ck) > SETTLE_LAG) ? whole_cycles(ck) - SETTLE_LAG : '0;
-  endfunction
-
-  // ---------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------
-  chg_state_e                      state;
-  chg_state_e                      state_d;
-  logic                            settled;
-  logic            [PRE_CNT_W-1:0] index;
-  logic            [PRE_CNT_W-1:0] index_d;
-  logic            [  TIMER_W-1:0] wait_timer;
-  logic                            wait_armed;
-  logic            [  TIMER_W-1:0] peer_timer;
-  logic                            peer_armed;
-  logic                            chg_busy;
-  logic                            fatal;
-  logic                            adm_stop;
-  logic                            in_sr;
-  logic                            in_pd;
-  logic            [  POINT_W-1:0] target;
-  logic            [  POINT_W-1:0] cur_point;
-  logic            [  POINT_W-1:0] old_point;
-  logic            [ TCK_PS_W-1:0] old_tck;
-  logic            [          7:0] old_pmic;
-  logic            [          7:0] old_clk;
-  logic            [    TIM_W-1:0] old_ckelck;
-  logic            [    TIM_W-1:0] old_ckckeh;
-  logic            [   WAIT_W-1:0] pde_count;
-  logic            [   WAIT_W-1:0] park_count;
-  logic            [   WAIT_W-1:0] settle_timer;
-  logic                            low_seen;
-  logic                            done_seen;
-  logic                            done_missed_q;
-  logic                            speed_up;
-  logic                            fsp_op;
-  logic                            fsp_wr;
-  lx_cause_e                       cause;
-  logic                            tag;
-  logic                            peer_req;
-  lx_peer_cmd_e                    peer_cmd;
-  logic                            park;
-  logic                            done;
-  logic            [          1:0] hs_done;
-  logic                            hs_step;
-  logic                            load_req;
-  logic                            codes_loading;
-  logic                            counters_clear;
-  logic                            ref_restart;
-  lx_dvfs_result_e                 last_result;
-  lx_cause_e                       last_cause;
-  logic            [  POINT_W-1:0] last_target;
+  chg_state_e                 state;
+  chg_state_e                 state_d;
+  logic                       settled;
+  logic       [PRE_CNT_W-1:0] index;
+  logic       [PRE_CNT_W-1:0] index_d;
+  logic       [  TIMER_W-1:0] wait_timer;
+  logic                       wait_armed;
+  logic                       chg_busy;
+  logic                       fatal;
+  logic                       adm_stop;
+  logic                       in_sr;
+  logic                       in_pd;
+  logic       [  POINT_W-1:0] target;
+  logic       [  POINT_W-1:0] cur_point;
+  logic       [  POINT_W-1:0] old_point;
+  logic       [ TCK_PS_W-1:0] old_tck;
+  logic       [          7:0] old_pmic;
+  logic       [          7:0] old_clk;
+  logic                       speed_up;
+  logic                       fsp_op;
+  logic                       fsp_wr;
+  logic       [          1:0] hs_done;
+  logic                       hs_step;
+  logic                       load_req;
+  logic                       codes_loading;
+  logic                       counters_clear;
+  logic                       ref_restart;
 
   // ---------------------------------------------------------------------------
   // Conditions
   // ---------------------------------------------------------------------------
-  logic                            is_leader;
-  logic                            is_follower;
-  logic                            awake;
-  logic                            wait_zero;
-  logic                            wait_expired;
-  logic                            peer_expired;
-  logic                            same_point;
-  logic            [PRE_CNT_W-1:0] index_next;
-  logic                            pre_more;
-  logic                            sw_more;
-  logic                            follow_new;
-  logic                            follow_go;
-  logic                            follow_fatal;
-  logic                            follow_abort;
-  logic                            leader_park;
-  logic                            leader_done;
-  logic                            done_ok;
-  logic                            done_missed;
-  logic                            undoing;
-  logic                            undo_step;
-  logic                            staged;
-  logic            [    TIM_W-1:0] ckelck;
-  logic            [    TIM_W-1:0] ckckeh;
-  logic                            own_pde_met;
-  logic                            peer_pde_met;
-  logic                            clock_stable;
-  logic                            clock_ready;
-  logic                            clock_acked;
+  logic                       is_leader;
+  logic                       is_follower;
+  logic                       awake;
+  logic                       wait_zero;
+  logic                       wait_expired;
+  logic                       same_point;
+  logic       [PRE_CNT_W-1:0] index_next;
+  logic                       pre_more;
+  logic                       sw_more;
+  logic                       undoing;
+  logic                       undo_step;
+  logic                       staged;
+  logic                       clock_acked;
 
   assign is_leader = role_i == ROLE_LEADER;
   assign is_follower = role_i == ROLE_FOLLOWER;
   assign awake = settled && (pwr_state_i == PWR_ACTIVE);
   assign wait_zero = wait_timer == '0;
   assign wait_expired = wait_armed && wait_zero;
-  assign peer_expired = peer_armed && (peer_timer == '0);
   assign same_point = target == old_point;
   assign index_next = index + 1'b1;
   assign pre_more = index_next < pre_count_i;
   assign sw_more = index_next < PRE_CNT_W'(sw_count_i);
-
-  // A follower joins a change only after a low sample of peer_req since its
-  // last start or reset
-  assign follow_new = is_follower && low_seen && !fatal && peer_req_i && (peer_cmd_i == PEER_NONE);
-
-  // Park and done count only with the tag of the change in progress
-  assign follow_go = peer_req_i && (peer_tag_i == tag) && (peer_cmd_i == PEER_GO);
-  assign follow_fatal = peer_req_i && (peer_tag_i == tag) && (peer_cmd_i == PEER_FATAL);
-  assign follow_abort = is_follower &&
-      (!peer_req_i || (peer_tag_i != tag) || (peer_cmd_i == PEER_ABORT));
-  assign leader_park = peer_park_i && (peer_tag_i == tag);
-  assign leader_done = peer_done_i && (peer_tag_i == tag);
-
-  // Once TO_PEER has run out after go without a done, a later done is ignored
-  assign done_ok = done_seen || leader_done;
-  assign done_missed = done_missed_q || (peer_expired && !done_ok);
 
   // Pre-staging moves the write select to the inactive set
   assign staged = fsp_wr != fsp_op;
@@ -285,20 +190,8 @@ module lx_fsc_chg
   assign hs_run_o = ((state == S_HS) && !same_point) || (undoing && (hs_done != '0));
   assign hs_undo_o = undoing;
 
-  // T_CKELCK is that of the clock before the request and T_CKCKEH that of the
-  // clock after the acknowledge. A request rises the cycle after its start,
-  // and the follower's PDE is taken as slot 3 of the cycle before its park.
-  assign ckelck = undoing ? tab_ckelck_i : old_ckelck;
-  assign ckckeh = undoing ? old_ckckeh : tab_ckckeh_i;
-  assign own_pde_met = pde_count >= after_slot3(ckelck) + CMD_TO_PHY - 1'b1;
-  assign peer_pde_met = !is_leader || (park_count + PARK_TO_PDE >= after_slot3(ckelck));
-  assign clock_stable = settle_timer == '0;
   assign clock_acked = (hs_ack_i || hs_late_ack_i) && !hs_pmic_o &&
       ((state == S_HS) || (state == S_ABT_LATE) || undoing);
-
-  // A go decided in the cycle of the synchronized acknowledge leaves three
-  // cycles after the raw one, which covers T_CKCKEH up to 12 CK
-  assign clock_ready = clock_stable && !(clock_acked && (whole_cycles(ckckeh) >= SETTLE_LAG));
 
   // ---------------------------------------------------------------------------
   // Sequence
@@ -364,7 +257,7 @@ module lx_fsc_chg
 
     case (state)
       S_IDLE: begin
-        if (init_idle_i && init_done_i && !mr_waiting_i && (is_follower ? follow_new : request_i)) begin
+        if (init_idle_i && init_done_i && !mr_waiting_i && (is_follower ? peer_i.follow_new : request_i)) begin
           state_d    = S_DRAIN;
           start      = 1'b1;
           wait_load  = 1'b1;
@@ -377,7 +270,7 @@ module lx_fsc_chg
       // Up to the park
       // -----------------------------------------------------------------------
       S_DRAIN: begin
-        if (follow_abort) begin
+        if (peer_i.follow_abort) begin
           state_d     = S_ABT_UNDO;
           abort       = 1'b1;
           abort_cause = CAUSE_PEER_ABORT;
@@ -394,7 +287,7 @@ module lx_fsc_chg
       // short, and only a pending SRE may be withdrawn
       S_PREA: begin
         if (acked_i) state_d = S_CATCHUP;
-        if (acked_i && follow_abort) begin
+        if (acked_i && peer_i.follow_abort) begin
           state_d     = S_ABT_UNDO;
           abort       = 1'b1;
           abort_cause = CAUSE_PEER_ABORT;
@@ -402,7 +295,7 @@ module lx_fsc_chg
       end
 
       S_CATCHUP: begin
-        if (follow_abort) begin
+        if (peer_i.follow_abort) begin
           state_d     = S_ABT_UNDO;
           abort       = 1'b1;
           abort_cause = CAUSE_PEER_ABORT;
@@ -417,7 +310,7 @@ module lx_fsc_chg
           index_d      = '0;
           state_d      = (pre_count_i != '0) ? S_PRE : S_SRE;
         end
-        if (acked_i && follow_abort) begin
+        if (acked_i && peer_i.follow_abort) begin
           state_d     = S_ABT_UNDO;
           abort       = 1'b1;
           abort_cause = CAUSE_PEER_ABORT;
@@ -429,7 +322,7 @@ module lx_fsc_chg
           index_d = pre_more ? index_next : '0;
           state_d = pre_more ? S_PRE : S_SRE;
         end
-        if (acked_i && follow_abort) begin
+        if (acked_i && peer_i.follow_abort) begin
           index_d     = '0;
           state_d     = S_ABT_UNDO;
           abort       = 1'b1;
@@ -442,7 +335,7 @@ module lx_fsc_chg
           state_d    = S_PDE;
           sr_entered = 1'b1;
         end
-        if (follow_abort) begin
+        if (peer_i.follow_abort) begin
           state_d     = S_ABT_UNDO;
           abort       = 1'b1;
           abort_cause = CAUSE_PEER_ABORT;
@@ -454,7 +347,7 @@ module lx_fsc_chg
           state_d    = (is_leader || is_follower) ? S_PARK : S_HS;
           pd_entered = 1'b1;
         end
-        if (acked_i && follow_abort) begin
+        if (acked_i && peer_i.follow_abort) begin
           state_d     = S_ABT_UNDO;
           abort       = 1'b1;
           abort_cause = CAUSE_PEER_ABORT;
@@ -464,24 +357,24 @@ module lx_fsc_chg
       // A parked follower waits for the leader without a timeout of its own.
       // The leader's park wait counts from the cycle its PDE reaches the PHY.
       S_PARK: begin
-        peer_load = pde_count == CMD_TO_PHY - 1'b1;
+        peer_load = wait_i.pde_at_phy;
         if (is_follower) begin
-          if (follow_fatal) begin
+          if (peer_i.follow_fatal) begin
             state_d     = S_FATAL;
             enter_fatal = 1'b1;
-          end else if (follow_go) begin
+          end else if (peer_i.follow_go) begin
             state_d    = S_LOAD;
             load_start = 1'b1;
-          end else if (follow_abort) begin
+          end else if (peer_i.follow_abort) begin
             state_d     = S_ABT_UNDO;
             abort       = 1'b1;
             abort_cause = CAUSE_PEER_ABORT;
-            park_left   = !peer_req_i;
+            park_left   = peer_i.leader_low;
           end
-        end else if (leader_park) begin
+        end else if (peer_i.leader_park) begin
           state_d   = S_HS;
           park_seen = 1'b1;
-        end else if (peer_expired) begin
+        end else if (peer_i.expired) begin
           state_d     = S_ABT_UNDO;
           abort       = 1'b1;
           abort_cause = CAUSE_PEER_TIMEOUT;
@@ -493,7 +386,7 @@ module lx_fsc_chg
       S_HS: begin
         if (same_point || (hs_done == 2'b11) || (hs_ack_i && hs_step)) begin
           hs_mark = hs_ack_i;
-          if (clock_ready) begin
+          if (wait_i.ready) begin
             state_d    = S_LOAD;
             go         = 1'b1;
             load_start = 1'b1;
@@ -567,7 +460,7 @@ module lx_fsc_chg
 
       // A missing done still completes the change, which committed at go
       S_DONE: begin
-        if (done_missed || done_ok) begin
+        if (peer_i.done_missed || peer_i.done_ok) begin
           state_d = S_IDLE;
           finish  = 1'b1;
         end
@@ -585,7 +478,7 @@ module lx_fsc_chg
 
       S_ABT_UNDO: begin
         if (hs_done == '0) begin
-          if (clock_stable) begin
+          if (wait_i.stable) begin
             state_d    = exit_route(in_pd, in_sr, staged);
             send_abort = is_leader;
           end
@@ -640,14 +533,14 @@ module lx_fsc_chg
 
       S_ABT_PEER: begin
         finish_result = DVFS_ABORTED;
-        if (leader_done || peer_expired) begin
+        if (peer_i.leader_done || peer_i.expired) begin
           state_d = S_IDLE;
           finish  = 1'b1;
         end
       end
 
       S_FOLLOW_DONE: begin
-        if (!peer_req_i || (peer_tag_i != tag)) state_d = S_IDLE;
+        if (peer_i.leader_gone) state_d = S_IDLE;
       end
 
       S_FATAL: state_d = S_FATAL;
@@ -666,8 +559,6 @@ module lx_fsc_chg
       index          <= '0;
       wait_timer     <= '0;
       wait_armed     <= 1'b0;
-      peer_timer     <= '0;
-      peer_armed     <= 1'b0;
       chg_busy       <= 1'b0;
       fatal          <= 1'b0;
       adm_stop       <= 1'b0;
@@ -679,32 +570,15 @@ module lx_fsc_chg
       old_tck        <= '0;
       old_pmic       <= '0;
       old_clk        <= '0;
-      old_ckelck     <= '0;
-      old_ckckeh     <= '0;
-      pde_count      <= '0;
-      park_count     <= '0;
-      settle_timer   <= '0;
-      low_seen       <= 1'b0;
-      done_seen      <= 1'b0;
-      done_missed_q  <= 1'b0;
       speed_up       <= 1'b0;
       fsp_op         <= 1'b0;
       fsp_wr         <= 1'b0;
-      cause          <= CAUSE_NONE;
-      tag            <= 1'b0;
-      peer_req       <= 1'b0;
-      peer_cmd       <= PEER_NONE;
-      park           <= 1'b0;
-      done           <= 1'b0;
       hs_done        <= '0;
       hs_step        <= 1'b0;
       load_req       <= 1'b0;
       codes_loading  <= 1'b0;
       counters_clear <= 1'b0;
       ref_restart    <= 1'b0;
-      last_result    <= DVFS_NONE;
-      last_cause     <= CAUSE_NONE;
-      last_target    <= '0;
     end else begin
       state          <= state_d;
       settled        <= state_d == state;
@@ -725,39 +599,6 @@ module lx_fsc_chg
       end else if (!wait_zero) begin
         wait_timer <= wait_timer - 1'b1;
       end
-      if (peer_load) begin
-        peer_timer <= to_peer_i;
-        peer_armed <= to_peer_i != '0;
-      end else if (peer_timer != '0) begin
-        peer_timer <= peer_timer - 1'b1;
-      end
-      if (start) peer_armed <= 1'b0;
-
-      // Clock waits. The two counts stop once their top bit is set.
-      if (start) begin
-        old_ckelck <= tab_ckelck_i;
-        old_ckckeh <= tab_ckckeh_i;
-      end
-      if (pd_entered) pde_count <= WAIT_W'(1);
-      else if (!pde_count[WAIT_W-1]) pde_count <= pde_count + 1'b1;
-      if (park_seen) park_count <= WAIT_W'(1);
-      else if (!park_count[WAIT_W-1]) park_count <= park_count + 1'b1;
-      if (clock_acked) settle_timer <= settle_cycles(ckckeh);
-      else if (park_left) settle_timer <= settle_cycles(old_ckckeh);
-      else if (!clock_stable) settle_timer <= settle_timer - 1'b1;
-
-      // Done of the change since go
-      if (go) begin
-        done_seen     <= 1'b0;
-        done_missed_q <= 1'b0;
-      end else begin
-        if (leader_done && !done_missed) done_seen <= 1'b1;
-        if (done_missed) done_missed_q <= 1'b1;
-      end
-
-      // Low samples of peer_req since the last start
-      if (start) low_seen <= 1'b0;
-      else if (init_done_i && !peer_req_i) low_seen <= 1'b1;
 
       // Initialization sets the boot point and set point 0
       if (init_start_i) begin
@@ -771,16 +612,12 @@ module lx_fsc_chg
         chg_busy  <= 1'b1;
         adm_stop  <= 1'b1;
         target    <= is_follower ? peer_point_i : request_point_i;
-        tag       <= is_follower ? peer_tag_i : !tag;
-        peer_req  <= is_leader;
-        peer_cmd  <= PEER_NONE;
         old_point <= cur_point;
         old_tck   <= tab_tck_i;
         old_pmic  <= tab_pmic_i;
         old_clk   <= tab_clk_i;
         hs_done   <= '0;
         hs_step   <= 1'b0;
-        cause     <= CAUSE_NONE;
       end
 
       // The target table is write-protected from the cycle after start
@@ -791,12 +628,6 @@ module lx_fsc_chg
       if (sr_left) in_sr <= 1'b0;
       if (pd_entered) in_pd <= 1'b1;
       if (pd_left) in_pd <= 1'b0;
-
-      // Peer port. Park rises the cycle after the PDE reaches the PHY or later.
-      park <= is_follower && (state == S_PARK) && (state_d == S_PARK) && (pde_count >= CMD_TO_PHY);
-      done <= is_follower && (state_d == S_FOLLOW_DONE) && peer_req_i && (peer_tag_i == tag);
-      if (go && is_leader) peer_cmd <= PEER_GO;
-      if (send_abort) peer_cmd <= PEER_ABORT;
 
       // Handshake progress
       if (hs_next) hs_step <= 1'b1;
@@ -812,31 +643,13 @@ module lx_fsc_chg
       if (fsp_restore) fsp_wr <= fsp_op;
 
       if (load_finish) cur_point <= target;
-      if (abort) cause <= abort_cause;
       if (resume) adm_stop <= 1'b0;
-      if (finish) begin
-        chg_busy <= 1'b0;
-        peer_req <= 1'b0;
-        peer_cmd <= PEER_NONE;
-      end
+      if (finish) chg_busy <= 1'b0;
 
       // Fatal keeps the channel parked and admission stopped until reset
       if (enter_fatal) begin
         fatal    <= 1'b1;
         chg_busy <= 1'b0;
-        peer_cmd <= is_leader ? PEER_FATAL : PEER_NONE;
-      end
-
-      // Result of the last request
-      if (reject_i) begin
-        last_result <= DVFS_REJECTED;
-        last_cause  <= reject_cause_i;
-        last_target <= request_point_i;
-      end
-      if (finish || enter_fatal) begin
-        last_result <= result_o;
-        last_cause  <= cause_o;
-        last_target <= target;
       end
     end
   end
@@ -869,52 +682,45 @@ module lx_fsc_chg
   // Outputs
   // ---------------------------------------------------------------------------
   assign take_o = start && !is_follower;
-  assign respond_o = (finish || enter_fatal) && !is_follower;
-  assign result_o = enter_fatal ? DVFS_ABORTED : finish_result;
-  assign cause_o = enter_fatal ? CAUSE_FATAL : ((finish_result == DVFS_DONE) ? CAUSE_NONE : cause);
 
   assign hs_next_o = hs_next || hs_unmark || (state_d != state);
   assign old_pmic_o = old_pmic;
   assign old_clk_o = old_clk;
-  assign clk_allow_o = own_pde_met && peer_pde_met && clock_stable;
 
-  assign peer_req_o = peer_req;
-  assign peer_point_o = is_leader ? target : '0;
-  assign peer_tag_o = (is_leader || is_follower) ? tag : 1'b0;
-  assign peer_cmd_o = peer_cmd;
-  assign peer_park_o = park;
-  assign peer_done_o = done;
-
-  assign idle_o = state == S_IDLE;
-  assign adm_stop_o = adm_stop;
-  assign pm_block_o = chg_busy || fatal;
-  assign pm_wake_o = state == S_DRAIN;
-  assign ref_catchup_o = state == S_CATCHUP;
-  assign load_req_o = load_req;
-  assign counters_clear_o = counters_clear;
-  assign ref_restart_o = ref_restart;
-  assign chg_busy_o = chg_busy;
-  assign target_o = target;
-  assign cur_point_o = cur_point;
-  assign fsp_op_o = fsp_op;
-  assign fsp_wr_o = fsp_wr;
-  assign fatal_o = fatal;
-  assign last_result_o = last_result;
-  assign last_cause_o = last_cause;
-  assign last_target_o = last_target;
-
+  // Steps. Park rises the cycle after the PDE reaches the PHY or later.
   always_comb begin
-    evt_o               = '0;
-    evt_o.chg_done      = finish && (finish_result == DVFS_DONE);
-    evt_o.chg_abort     = (finish && (finish_result == DVFS_ABORTED)) || enter_fatal;
-    evt_o.pmic_nack     = abort && (abort_cause == CAUSE_PMIC_NACK);
-    evt_o.pmic_timeout  = abort && (abort_cause == CAUSE_PMIC_TIMEOUT);
-    evt_o.clk_nack      = abort && (abort_cause == CAUSE_CLK_NACK);
-    evt_o.clk_timeout   = abort && (abort_cause == CAUSE_CLK_TIMEOUT);
-    evt_o.drain_timeout = abort && (abort_cause == CAUSE_DRAIN_TIMEOUT);
-    evt_o.peer_timeout  = abort && (abort_cause == CAUSE_PEER_TIMEOUT);
-    evt_o.fatal         = enter_fatal;
-    evt_o.done_late     = (state == S_DONE) && done_missed;
+    step_o               = '0;
+    step_o.start         = start;
+    step_o.peer_load     = peer_load;
+    step_o.go            = go;
+    step_o.send_abort    = send_abort;
+    step_o.abort_begin   = abort;
+    step_o.abort_cause   = abort_cause;
+    step_o.finish        = finish;
+    step_o.finish_result = finish_result;
+    step_o.enter_fatal   = enter_fatal;
+    step_o.done_wait     = state == S_DONE;
+    step_o.parked        = (state == S_PARK) && (state_d == S_PARK) && wait_i.pde_past_phy;
+    step_o.follow_done   = state_d == S_FOLLOW_DONE;
+    step_o.pd_entered    = pd_entered;
+    step_o.park_seen     = park_seen;
+    step_o.park_left     = park_left;
+    step_o.clock_acked   = clock_acked;
   end
+
+  assign idle_o           = state == S_IDLE;
+  assign adm_stop_o       = adm_stop;
+  assign pm_block_o       = chg_busy || fatal;
+  assign pm_wake_o        = state == S_DRAIN;
+  assign ref_catchup_o    = state == S_CATCHUP;
+  assign load_req_o       = load_req;
+  assign counters_clear_o = counters_clear;
+  assign ref_restart_o    = ref_restart;
+  assign chg_busy_o       = chg_busy;
+  assign target_o         = target;
+  assign cur_point_o      = cur_point;
+  assign fsp_op_o         = fsp_op;
+  assign fsp_wr_o         = fsp_wr;
+  assign fatal_o          = fatal;
 
 endmodule

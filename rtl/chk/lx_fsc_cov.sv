@@ -137,14 +137,14 @@ module lx_fsc_cov
 
 endmodule
 
-bind lx_fsc_chg lx_fsc_cov u_cov (
+bind lx_fsc lx_fsc_cov u_cov (
     .clk        (clk),
     .rst_n      (rst_n),
     .role       (role_i),
-    .finish     (finish),
-    .enter_fatal(enter_fatal),
-    .result     (result_o),
-    .cause      (cause_o),
-    .old_point  (old_point),
+    .finish     (chg_step.finish),
+    .enter_fatal(chg_step.enter_fatal),
+    .result     (dvfs_result),
+    .cause      (dvfs_cause),
+    .old_point  (u_chg.old_point),
     .target     (target)
 );

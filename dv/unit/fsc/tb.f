@@ -9,6 +9,9 @@ rtl/lx_fsc_dvfs.sv
 rtl/lx_fsc_cmd.sv
 rtl/lx_fsc_init.sv
 rtl/lx_fsc_chg.sv
+rtl/lx_fsc_peer.sv
+rtl/lx_fsc_clock.sv
+rtl/lx_fsc_result.sv
 rtl/lx_fsc.sv
 rtl/chk/lx_chk_arm.sv
 rtl/chk/lx_fsc_chk.sv
