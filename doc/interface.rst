@@ -627,7 +627,9 @@ The global registers are listed below.
    ======  =================  ====  ====================================================
    Offset  Name               Type  Fields
    ======  =================  ====  ====================================================
-   0x000   ID                 RO    0x4C58_0100
+   0x000   ID                 RO    [31:16] 0x4C58 (the letters LX), [15:8] major
+                                    version (1), [7:0] minor version (0). Reads
+                                    0x4C58_0100 for release 1.0
    0x004   INIT               RW    [1:0] BOOT_POINT, [8] START (write 1, reads 0)
    0x008   STATE              RO    [0] INIT_DONE, [1] CHANGE_BUSY, [3:2] POINT,
                                     [4] FSP_OP, [5] FSP_WR, [7:6] POWER (0 active,

@@ -39,6 +39,12 @@
 #define LX_REG_CNT_RDERR            0x070u
 
 #define LX_ID_VALUE                 0x4C580100u
+#define LX_ID_MINOR_SHIFT           0u
+#define LX_ID_MINOR_MASK            0x000000FFu
+#define LX_ID_MAJOR_SHIFT           8u
+#define LX_ID_MAJOR_MASK            0x0000FF00u
+#define LX_ID_CODE_SHIFT            16u
+#define LX_ID_CODE_MASK             0xFFFF0000u
 
 /* -------------------------------------------------------------------------- */
 /* Operating point tables                                                     */
