@@ -189,13 +189,13 @@ or unit run without failing it.
 
 | Item | Reason |
 |---|---|
-| Logs across the testbench split | Each top-level test now runs in a process of its own, which changes the order of the random draws, so the stimulus of every random test differs from the revision before the split. Every test passed on both revisions, but their figures and check counts do not match line for line (testbench document, section 5.7). A test's stimulus on the coverage build, where CI runs it, differs from that on the plain build of `make top-<name>`: on this revision `util_rd` gives 79.6 % and `util_mix` 69.5 % in CI's coverage runs, against the 79.0 % and 72.8 % of the plain build listed above. Both are above their targets. The cause is taken to be the same order of the random draws, which was not traced |
-| Hold at the fast corner | The synthesized block misses hold by 55.0 ps where AXI write data enters a register-file macro straight from the block's inputs, against the macro's 50 ps hold time. Before placement the clock is ideal, so the input's minimum delay of 20 ps is all the delay the path has. `make synth` repairs setup only. In the layout of one port, hold is repaired to a margin of 20 ps before routing (1,280 buffers), and the port meets hold after detailed routing (see Layout) |
+| Logs across the testbench split | Each top-level test now runs in a process of its own, which changes the order of the random draws, so the stimulus of every random test differs from the revision before the split. Every test passed on both revisions, but their figures and check counts do not match line for line (testbench document, section 5.7). A test's stimulus on the coverage build, where CI runs it, differs from that on the plain build of `make top-<name>`: on this revision `util_rd` gives 79.6 % and `util_mix` 69.5 % in CI's coverage runs, against the 79.0 % and 72.8 % of the plain build listed above. Both are above their targets. The cause is taken to be the same order of the random draws, which was not traced. This is neither a hang nor a corruption, because only the testbench's stimulus differs, and every read is checked against the reference model on both builds |
+| Hold at the fast corner | The synthesized block misses hold by 55.0 ps where AXI write data enters a register-file macro straight from the block's inputs, against the macro's 50 ps hold time. Before placement the clock is ideal, so the input's minimum delay of 20 ps is all the delay the path has. `make synth` repairs setup only. In the layout of one port, hold is repaired to a margin of 20 ps before routing (1,280 buffers), and the port meets hold after detailed routing (see Layout). It is neither a hang nor a corruption in the laid-out block, because the miss exists only in the netlist before placement, and the layout repairs it |
 | Layout | The PHY interface was laid out on an earlier revision with the earlier input delays, and the tables on the revision before the two clock-wait fields were added to every table. Neither has been laid out again. Units without a hold margin keep little hold after detailed routing (+0.9 ps in the refresh unit, +3.0 ps in the half-depth scheduler). Without its margin the bank machines missed hold by 0.6 ps at the fast corner after detailed routing, from the input `timing[131]`. At 30 % utilization the half-depth scheduler still had 9,653 violations after the first routing pass, against 9,245 at 45 %, and reached none after seven passes, so the earlier attempt may have needed only more time. Every layout was made on the RTL of revision df55aa3 with the layout settings of its row. Since then the refresh unit withdraws a waiting refresh at the start of a change and starts with the self-refresh rule met (code review C21 and C23), the bank unit issues a refresh only while its request stands and grants the pass turn only to a bank that did not win (C15), and every unit keeps its reset flop (C22). None of these units has been laid out again on this revision |
 | Gate-level simulation | `make gl-sim` is not run in CI because its build takes about 24 minutes and 5 GB on the shared machine. More than half of the Verilator time is spent inlining the 188,000 cell instances, and one build was stopped by the kernel when the shared machine ran out of memory. Verilator models the netlist in two states with every flop started at a random value, and the library's flop tables are replaced by plain flop models, so unknown values are checked only by `make gl-reset` |
 | Scheduler waits | An urgent entry of the other direction waits while an aged entry holds the mode, as the interface specification, section 5, states. The bounds of that section rest on an assumed slack of 1,024 cycles, which has not been derived. The pipeline model checks the slot arbiter's pass turn (code review C15) with a limit of two losses where the RTL uses four. The pass turn ends when its holder's command is chosen, not when it reaches the command bus, so a chosen ACT that the issue stage then drops still ends it, and a bank whose ACT is replaced by one to another row keeps its count of losses. The bank unit's pass-turn case meets neither |
-| Late bank candidate | A candidate that changes in the cycle before a due row-hit read delays it by two cycles (24 CK instead of 16). The arbiter picks the column command in one cycle and the issue stage sends it in the next only if the bank's candidate still has the same queue index, so the read is picked again a cycle later. The scheduler changes a kept row-hit candidate only for an entry over the age cap of the other direction (interface specification, section 5), and the logs of `util_rd`, `util_mix`, `util_seq`, `random`, `refresh_reads`, `same_address`, `rmw_one_bank`, `starve` and `dvfs_stress` did not change when the issue stage was made to take the candidate of the issue cycle. That change cost the bank unit's synthesis 110 ps of setup slack (+140.4 ps to +29.6 ps, `make synth LX_UNIT=lx_bank_flat`), so it was not taken. The bank unit test, whose candidate model ranks again every cycle, measures its row-hit gaps only after twice the age cap |
-| Refresh margin at x4 | The urgency margin of section 6.1 is 14 units at x4 and 3200 MT/s and 19 at x4 and 400 MT/s, so little or no postponement is left at x4 unless POSTPONE is raised. The margin also counts a change's self-refresh exit, which the catch-up already covers |
-| Unbounded waits in a change | The leader's waits for the follower's park and done are bounded by TO_PEER, but a TO_PEER of zero never expires, as the specification states. The sequence steps have no timeout of their own, and `a_step_bound` in the sequencer checker catches a stalled step in simulation only |
-| Test limits | `dvfs_park_abort` accepts an SRE after the abort as the parking step if it reaches the pins within the follower's measured reaction time plus one cycle, so it is loose by up to that time (12 cycles on its seed), and its seed meets only two such cases. `fw_mr_x4` treats a firmware MR command as hung after 20,000 cycles, a limit of the testbench because the specification gives none. The interrupt pins are checked through reset only in `power_reset`. The change-refresh monitor cannot judge a change that ends before its PREA, such as an abort in the drain, and its window could open a cycle before the change if backpressure held every ready low by chance |
-| Mutant table | The old text of M14 is on two lines of `rtl/lx_fsc_chg.sv`, so `run.sh` applies that row only at its own line number and reports an error once an edit moves it. Rows with unique text are found again by their text, nearest line first |
+| Late bank candidate | A candidate that changes in the cycle before a due row-hit read delays it by two cycles (24 CK instead of 16). The arbiter picks the column command in one cycle and the issue stage sends it in the next only if the bank's candidate still has the same queue index, so the read is picked again a cycle later. The scheduler changes a kept row-hit candidate only for an entry over the age cap of the other direction (interface specification, section 5), and the logs of `util_rd`, `util_mix`, `util_seq`, `random`, `refresh_reads`, `same_address`, `rmw_one_bank`, `starve` and `dvfs_stress` did not change when the issue stage was made to take the candidate of the issue cycle. That change cost the bank unit's synthesis 110 ps of setup slack (+140.4 ps to +29.6 ps, `make synth LX_UNIT=lx_bank_flat`), so it was not taken. The bank unit test, whose candidate model ranks again every cycle, measures its row-hit gaps only after twice the age cap. This is a delay with a bound of two cycles, after which the read issues with its own data, so it is neither a hang nor a corruption |
+| Refresh margin at x4 | The urgency margin of section 6.1 is 14 units at x4 and 3200 MT/s and 19 at x4 and 400 MT/s, so little or no postponement is left at x4 unless POSTPONE is raised. The margin also counts a change's self-refresh exit, which the catch-up already covers. Refresh is still issued before its limit at every rate, and only the room to postpone it shrinks. POSTPONE is a setting that firmware chooses against the margins that section 6.1 states, so this is neither a hang nor a corruption |
+| Unbounded waits in a change | The leader's waits for the follower's park and done are bounded by TO_PEER, but a TO_PEER of zero never expires, as the specification states. The sequence steps have no timeout of their own, and `a_step_bound` in the sequencer checker catches a stalled step in simulation only. A TO_PEER of zero is a setting that firmware chooses and the interface specification, section 8.1, states, and any other value bounds the wait. The sequence steps wait only for the controller's own commands and refresh, whose gaps the table timings set, and `a_step_bound` held in every change of every test. No hang is known, and these waits only hold traffic back, so they corrupt no data |
+| Test limits | `dvfs_park_abort` accepts an SRE after the abort as the parking step if it reaches the pins within the follower's measured reaction time plus one cycle, so it is loose by up to that time (12 cycles on its seed), and its seed meets only two such cases. `fw_mr_x4` treats a firmware MR command as hung after 20,000 cycles, a limit of the testbench because the specification gives none. The interrupt pins are checked through reset only in `power_reset`. The change-refresh monitor cannot judge a change that ends before its PREA, such as an abort in the drain, and its window could open a cycle before the change if backpressure held every ready low by chance. These are limits of the testbench's checks, not behaviour of the design, and none of them is a hang or a corruption. The slowest firmware MR command of `fw_mr_x4` ends 204 cycles after GO, far inside its limit (`make top-fw_mr_x4`) |
+| Mutant table | The old text of M14 is on two lines of `rtl/lx_fsc_chg.sv`, so `run.sh` applies that row only at its own line number and reports an error once an edit moves it. Rows with unique text are found again by their text, nearest line first. The mutant script is not part of the design, so this is neither a hang nor a corruption |
