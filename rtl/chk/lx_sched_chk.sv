@@ -5,10 +5,9 @@
 module lx_sched_chk
   import lx_pkg::*;
 #(
-    parameter int DEPTH          = QDEPTH,
-    parameter int BANKS          = NUM_BANKS,
-    parameter int IDX_W          = $clog2(DEPTH),
-    parameter int PROGRESS_SLACK = 1024
+    parameter int DEPTH = QDEPTH,
+    parameter int BANKS = NUM_BANKS,
+    parameter int IDX_W = $clog2(DEPTH)
 ) (
     input logic clk,
     input logic unit_rst_n,
@@ -324,34 +323,15 @@ module lx_sched_chk
       (!wbuf_full_q && (aged_read_q || (!aged_write_q && (writes_q2 <= wm_low)))));
 
   // ---------------------------------------------------------------------------
-  // Kept candidates and bank progress
+  // Kept candidates
   // ---------------------------------------------------------------------------
-  // A bank that shows a candidate issues a column command within the age cap
-  // plus PROGRESS_SLACK cycles, counted while no queued entry is of an urgent
-  // port. A candidate that misses the open row closes it at the latest once
-  // the oldest entry of the bank passes the age cap, and a kept candidate then
-  // needs one PRE, one ACT and its column command. The bound assumes that the
-  // bank machines issue those three within PROGRESS_SLACK cycles in all,
-  // refresh and the other banks' commands included.
-  localparam int STALL_W = AGE_W + 2;
-
-  logic [NUM_BANKS-1:0]              issuing;
-  logic [NUM_BANKS-1:0]              kept;
-  logic [NUM_BANKS-1:0][ QIDX_W-1:0] kept_qidx;
-  logic [NUM_BANKS-1:0][STALL_W-1:0] stall_count;
-  logic [  STALL_W-1:0]              progress_bound;
-  logic [2**PORT_W-1:0]              urgent_code;
-  logic                              urgent_queued;
-
-  assign progress_bound = STALL_W'(age_cap) + STALL_W'($unsigned(PROGRESS_SLACK));
+  // The wait bounds of the whole block are checked by lx_sched_wait_chk,
+  // which also sees firmware commands and the active timing set.
+  logic [NUM_BANKS-1:0]             issuing;
+  logic [NUM_BANKS-1:0]             kept;
+  logic [NUM_BANKS-1:0][QIDX_W-1:0] kept_qidx;
 
   always_comb begin
-    urgent_code                = '0;
-    urgent_code[NUM_PORTS-1:0] = urgent_q;
-    urgent_queued              = 1'b0;
-    for (int k = 0; k < DEPTH; k++) begin
-      if (entry_valid[k] && urgent_code[shadow_chunk[k].port]) urgent_queued = 1'b1;
-    end
     for (int b = 0; b < NUM_BANKS; b++) begin
       issuing[b] = issue_valid && cand_valid[b] && (best[b].qidx == issue_qidx);
       kept[b]    = cand_valid[b] && !issuing[b] && !(best[b].write ? aged_read_q : aged_write_q) &&
@@ -361,93 +341,6 @@ module lx_sched_chk
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < NUM_BANKS; b++) kept_qidx[b] <= best[b].qidx;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stall_count <= '0;
-    end else begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (issuing[b]) begin
-          stall_count[b] <= '0;
-        end else if (cand_valid[b] && !urgent_queued && (stall_count[b] != '1)) begin
-          stall_count[b] <= stall_count[b] + STALL_W'(1'b1);
-        end
-      end
-    end
-  end
-
-  // Oldest entry of each bank. It counts the cycles it spends over the age cap
-  // while no queued entry is of an urgent port, and must issue within
-  // 2 x PROGRESS_SLACK of them: one kept candidate of its bank goes first,
-  // then its own PRE, ACT and column command.
-  logic [NUM_BANKS-1:0]              bank_has_entry;
-  logic [NUM_BANKS-1:0][  IDX_W-1:0] bank_oldest;
-  logic [NUM_BANKS-1:0][       31:0] bank_oldest_seq;
-  logic [NUM_BANKS-1:0][STALL_W-1:0] aged_count;
-  logic [  STALL_W-1:0]              aged_bound;
-
-  assign aged_bound = STALL_W'($unsigned(2 * PROGRESS_SLACK));
-
-  always_comb begin
-    bank_has_entry  = '0;
-    bank_oldest     = '0;
-    bank_oldest_seq = '0;
-    for (int k = 0; k < DEPTH; k++) begin
-      if (entry_valid[k]) begin
-        for (int b = 0; b < NUM_BANKS; b++) begin
-          if ((shadow_chunk[k].bank == b[BANK_W-1:0]) &&
-              (!bank_has_entry[b] || (shadow_seq[k] < bank_oldest_seq[b]))) begin
-            bank_has_entry[b]  = 1'b1;
-            bank_oldest[b]     = k[IDX_W-1:0];
-            bank_oldest_seq[b] = shadow_seq[k];
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      aged_count <= '0;
-    end else begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (!bank_has_entry[b] || leaving[bank_oldest[b]]) begin
-          aged_count[b] <= '0;
-        end else if ((wait_count[bank_oldest[b]] >= age_cap) && !urgent_queued &&
-                     (aged_count[b] != '1)) begin
-          aged_count[b] <= aged_count[b] + STALL_W'(1'b1);
-        end
-      end
-    end
-  end
-
-  // Oldest ready read over the age cap beside a full write buffer. It counts
-  // the cycles it spends as the oldest ready entry over the cap while a write
-  // buffer is full and no queued entry is of an urgent port, and must issue
-  // within 2 x PROGRESS_SLACK of them, as the oldest entry of its bank does.
-  logic [  IDX_W-1:0] oldest_idx;
-  logic [  IDX_W-1:0] full_read_idx;
-  logic [STALL_W-1:0] full_read_count;
-
-  always_comb begin
-    oldest_idx = '0;
-    for (int i = 0; i < DEPTH; i++) begin
-      if (aged_ready[i] && (shadow_seq[i] == oldest_seq)) oldest_idx = i[IDX_W-1:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      full_read_count <= '0;
-      full_read_idx   <= '0;
-    end else if (!oldest_found || oldest_write || leaving[oldest_idx] ||
-                 (oldest_idx != full_read_idx)) begin
-      full_read_count <= '0;
-      full_read_idx   <= oldest_idx;
-    end else if (|wbuf_full && !urgent_queued && (full_read_count != '1)) begin
-      full_read_count <= full_read_count + STALL_W'(1'b1);
-    end
   end
 
   // ---------------------------------------------------------------------------
@@ -542,12 +435,6 @@ module lx_sched_chk
       assert property (@(posedge clk) disable iff (!rst_n)
           kept[b] |=> cand_valid[b] && (best[b].qidx == kept_qidx[b]));
 
-      a_bank_progress :
-      assert property (@(posedge clk) disable iff (!rst_n) stall_count[b] <= progress_bound);
-
-      a_bank_oldest :
-      assert property (@(posedge clk) disable iff (!rst_n) aged_count[b] <= aged_bound);
-
       a_cand_in_order :
       assert property (@(posedge clk) disable iff (!rst_n) cand_valid[b] |-> in_order(
           best[b].qidx
@@ -557,9 +444,6 @@ module lx_sched_chk
       assert property (@(posedge clk) disable iff (!rst_n) !cand_valid[b]);
     end
   end
-
-  a_aged_read_beside_full_buffer :
-  assert property (@(posedge clk) disable iff (!rst_n) full_read_count <= aged_bound);
 
   a_issue_presented :
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> presented);
