@@ -447,28 +447,174 @@ testbench measures them only through the bounds stated.
   again only while another such bank has not issued its command, and in the
   cycle after its own fourth loss or after the command of another such bank,
   while the turn is handed over.
-* Every queued chunk issues within a bound set by the age cap, the queue depth
-  and the refresh and change activity, while no port is urgent. A port held
+* Every queued chunk issues within a bound set by the age cap, the queue depth,
+  the slot arbiter and refresh (section 5.1), while no port is urgent and no
+  firmware MR command is in progress, at the settings where section 5.1 gives
+  one. A port held
   urgent can delay the other ports without bound. Urgency that changes
   every cycle, or in any other pattern, cannot stall a bank, because a kept
   candidate is replaced only for an entry over the age cap.
 * Row hit and the ``QOS`` level are not rank keys between entries over the age
   cap, which issue oldest first.
 
-The bounds below count the cycles in which the case holds and no queued
-chunk is of an urgent port, with refresh and the change sequence included.
-The scheduler's checker enforces them in every test.
+5.1 Wait bounds
+---------------
+
+The bounds below count the cycles in which the case holds, no queued chunk is
+of an urgent port and no firmware MR command is in progress (MR_BUSY set).
+Refresh, power-state exits and changes are counted. Urgency and firmware
+commands come from outside the block without limit, so their cycles are left
+out, and each such interval that ends while a case holds adds the break term of
+its row to the bound. A change stops admission and drains the queue before it
+issues its PREA, so no chunk is queued through the precharge, the catch-up, the
+pre-stage, the PMIC and clock handshakes or the load, and the count never
+includes them, whatever TO_HS and the PMIC and clock controller allow. A change
+aborted in the drain resumes at once with its queue, after at most TO_DRAIN
+cycles in which the queue issues as usual. The scheduler wait checker enforces
+the bounds in every top-level test wherever the settings give one, with the
+terms computed from the active timing set and the registers.
 
 .. table:: Scheduling bounds
 
-   =========================================================  ========================
-   Case                                                       Bound, cycles
-   =========================================================  ========================
-   A bank shows a candidate and issues no column command      ``QUEUE.AGE_CAP`` + 1,024
-   The oldest entry of a bank is over the age cap             2,048
-   A read is the oldest ready entry over the age cap while a  2,048
+   =========================================================  =======================  ==========
+   Case                                                       Bound, cycles            Break term
+   =========================================================  =======================  ==========
+   A bank shows a candidate and issues no column command      ``QUEUE.AGE_CAP`` + B_O  E_O
+   The oldest entry of a bank is over the age cap             B_O                      E_O
+   A read is the oldest ready entry over the age cap while a  B_R                      E_R
    port's write buffer is full
-   =========================================================  ========================
+   =========================================================  =======================  ==========
+
+The bounds follow from the chain below. Every wait counter starts at admission
+and advances every cycle, so whenever an entry is over the age cap the oldest
+entry of the queue is too, and it waits for no other entry. That entry holds
+the mode in its direction, outranks every other eligible entry of its bank and
+issues after at most one kept candidate of its bank and its own PRE, ACT and
+column command. The watermarks and the full write buffer do not act while it
+holds the mode, and they act below the age cap only, inside the
+``QUEUE.AGE_CAP`` term of the first row. That term covers the time the oldest
+entry of the bank takes to reach the cap, counted from the bank's first
+candidate after its last column command. An entry over the cap then waits for
+at most QDEPTH - 1 = 31 older entries, which take their turn as the oldest entry
+one after another, each in the worst case on a bank that must be precharged and
+opened. A candidate chosen while an older entry holds the mode is never kept
+ahead of a later oldest entry of its bank, so kept candidates are met at most
+once in each bank, and again after each break.
+
+Each four-CK command can lose the command slot four times and then wait for
+one turn of each of the other seven banks (section 5), and each loss or turn
+can leave the gap of one timing rule before the command can issue again. A
+refresh of the bank withdraws its command and clears its losses, so a refresh
+that meets the bank in use costs the refresh, the ACT and the column command
+again. A per-bank refresh reaches a bank once in each round of eight units,
+and urgent refresh runs at most M + 2 units ahead of the refresh interval I of
+section 4.3, so a wait meets one such refresh per round, at most 2 +
+ceil((M + 2) / 8) more, and in per-bank mode one more for each entry on the
+chain, because each entry may be on the bank that the round reaches next. The
+hits that grow with the wait are taken out of a round of 8 x I cycles, which
+leaves D for the chain. Every REFPB also delays an ACT of another bank by
+tRRD, and the debt bounds the REFPBs beyond the interval to POSTPONE + PULLIN
++ 2.
+
+The terms are listed below, in cycles. g(x) = ceil((x + 3) / 4) is the longest
+time a gap of x CK takes from a command in any slot. Timings are those of the
+active set, BL32 is assumed for every burst, and M is the urgency margin of
+section 6.1. The last column gives each term at point 0 of the testbench's
+tables at x1 in per-bank mode.
+
+.. table:: Terms of the wait bounds
+
+   ====  ==========================  ================================================  =======
+   Term  Meaning                     Cycles                                            Point 0
+   ====  ==========================  ================================================  =======
+   S_A   Slot wait of an ACT         12 x (1 + g(max(tRRD, tFAW - 3 x tRRD)))          72
+   S_C   Slot wait of a column       12 x (1 + g(max(2 x tCCD, tCCDMW)))               120
+         command
+   S_P   Slot wait of a PRE          8 x (1 + g(tPPD))                                 24
+   T_O   Oldest entry: select, PRE,  6 + g(max(tRAS - tRCD, WL + 16 + tWR,             265
+         ACT and column command      tRTP + 8)) + 2 + S_P + g(tRPpb) + 2 + S_A
+                                     + g(max(tRCD, WL + 16 + tWTR,
+                                     RL + 16 + tRTW - WL)) + 2 + S_C
+   T_K   Kept candidate, ACT and     g(tRPpb) + 2 + S_A + g(tRCD) + 2 + S_C            212
+         column command
+   T_R   Refresh of the bank in      g(max(tRAS, WL + 16 + tWR)) + 2                   349
+         use, then its ACT and       + max(g(max(tRPpb, tPBR2PBR)) + g(tRFCpb),
+         column command again        g(tRPab) + g(tRFCab)) + 2 + S_A + S_C
+                                     + g(tRCD) + 4
+   T_W   Self-refresh exit or the    g(tXSR + 5 x tMRW + tFC) + 8                      244
+         end of a change
+   R     tRRD of a REFPB on an ACT   g(tRRD) in per-bank mode, 0 in all-bank mode      5
+         of another bank
+   H_O   Refresh hits on the oldest  2 + ceil((M + 2) / 8), plus 32 in per-bank mode   35
+         entry of a bank
+   H_R   Refresh hits on a read      2 + ceil((M + 2) / 8), plus 1 in per-bank mode    4
+         beside a full buffer
+   D     Share of a refresh round    8 x I - T_R - 8 x R                               1,171
+         left to the chain
+   ====  ==========================  ================================================  =======
+
+The bounds and break terms are given below. With D of zero or less these rules
+give no bound.
+
+.. table:: Bounds from the terms
+
+   ====  ================================================================================  ======
+   Term  Cycles                                                                            Point 0
+   ====  ================================================================================  ======
+   B_O   (32 x T_O + 8 x T_K + H_O x T_R + T_W + (POSTPONE + PULLIN + 2) x R) x 8 x I / D  31,021
+   B_R   (T_O + T_K + H_R x T_R + T_W + (POSTPONE + PULLIN + 2) x R) x 8 x I / D           3,687
+   E_O   (T_O + 8 x T_K) x 8 x I / D                                                       2,613
+   E_R   (T_O + T_K) x 8 x I / D                                                           636
+   ====  ================================================================================  ======
+
+The bounds at the points of the testbench's tables, with POSTPONE and PULLIN
+at their reset values of 64, are listed below for every rate multiplier. The
+first row of the bounds table adds ``QUEUE.AGE_CAP`` to B_O. A dash marks a
+setting where D is zero or less. With the reset values of REFCTL (x1,
+per-bank) the largest bound is B_O = 37,822 cycles at point 2, and point 3
+has none.
+
+.. table:: B_O at the testbench's points, cycles
+
+   =====  ========  ======  ======  =========  ======  =======
+   Point  Refresh   x0.25   x0.5    x1         x2      x4
+   =====  ========  ======  ======  =========  ======  =======
+   0      Per-bank  24,834  26,602  31,021     47,391  \-
+   0      All-bank  12,147  12,912  14,772     21,474  129,639
+   1      Per-bank  19,973  22,139  28,349     66,827  \-
+   1      All-bank  10,533  11,557  14,383     29,329  \-
+   2      Per-bank  18,402  22,154  37,822     \-      \-
+   2      All-bank  10,204  12,082  19,294     \-      \-
+   3      Per-bank  20,493  32,599  \-         \-      \-
+   3      All-bank  11,480  17,219  1,661,568  \-      \-
+   =====  ========  ======  ======  =========  ======  =======
+
+.. table:: B_R at the testbench's points, cycles
+
+   =====  ========  ======  ======  =======  ======  ======
+   Point  Refresh   x0.25   x0.5    x1       x2      x4
+   =====  ========  ======  ======  =======  ======  ======
+   0      Per-bank  2,951   3,162   3,687    6,249   \-
+   0      All-bank  1,873   1,991   2,278    3,848   23,227
+   1      Per-bank  2,137   2,368   3,033    7,970   \-
+   1      All-bank  1,418   1,556   1,936    4,597   \-
+   2      Per-bank  1,806   2,174   3,711    \-      \-
+   2      All-bank  1,244   1,473   2,352    \-      \-
+   3      Per-bank  1,974   3,140   \-       \-      \-
+   3      All-bank  1,322   1,982   191,232  \-      \-
+   =====  ========  ======  ======  =======  ======  ======
+
+The slot terms dominate. Twelve slot waits of a masked write at tCCDMW come to
+120 cycles at every point, while a refresh round shrinks with the clock and
+the rate multiplier. At x4 (except at point 0 in all-bank mode), at x2 at
+points 2 and 3, and at x1 at point 3 in per-bank mode, a refresh can therefore
+meet the bank in use again before the chain's ACT and column command have won
+the slot, and the rules above give no bound. The largest waits measured at
+those settings, for the three rows in order, were 260, 425 and 5 cycles in
+``fw_mr_x4`` (seed 50, x4 in per-bank mode at point 0), 181, 133 and 0 in
+``refresh_reads`` (seed 17, the same settings), 260, 156 and 0 in
+``dvfs_corner`` (seed 34) and 147, 60 and 0 in ``dvfs_stress`` (seed 36), each
+from ``make top-<name>``.
 
 6. Refresh and power states
 ===========================
