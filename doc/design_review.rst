@@ -169,7 +169,7 @@ row says otherwise.
      - A port whose urgency changes every cycle stalls a bank whose candidates alternate with it
      - Serious
      - The select stage keeps a bank's candidate while its bank is closed or open on its row, until its column command, and entries over the age cap are ranked by age alone
-     - ``urgency_toggle`` top test (worst read 842 cycles against 3,296), scheduler unit cases, assertion ``a_bank_progress`` in the scheduler checker
+     - ``urgency_toggle`` top test (worst read 842 cycles against 3,296), scheduler unit cases, assertion ``a_bank_progress`` in the scheduler wait checker
    * - C4
      - The rows R6 and R10 and the second-reading rows of this document did not render
      - Minor
@@ -234,7 +234,7 @@ row says otherwise.
      - The specification let a full write buffer hold the mode against the oldest read over the age cap, so masters that keep a write buffer full could hold that read back. The RTL already made only the aged entry's direction eligible, but no test or check bounded the read's wait
      - Moderate
      - The specification states that the writes of a full buffer become candidates only once no older read over the age cap can issue, and gives the bound. The full buffer still turns the mode first, so its writes go as soon as that read has issued
-     - Assertion ``a_aged_read_beside_full_buffer`` in the scheduler checker, scheduler unit cases (an aged read beside a write buffer kept full, three cases)
+     - Assertion ``a_aged_read_beside_full_buffer`` in the scheduler wait checker, scheduler unit cases (an aged read beside a write buffer kept full, three cases)
    * - C17
      - The first layout of one AXI port stopped in clock tree synthesis when hold repair reached the flow's buffer limit at 3,657 buffers. The port's write data enters the register-file macros straight from the unit's inputs, and the constraints launched every input at a fixed 100 ps on an ideal clock, while the placed tree reached the macros after 181 ps at the fast corner and later still at the slow corner. Every such input was 135 ps short of the macro's 50 ps hold time at the fast corner and 201 ps at the slow one
      - Moderate
@@ -271,6 +271,11 @@ row says otherwise.
      - Minor
      - Both start with the rule met after reset. The reset of one instance of a pair also resets that instance's DRAM, so the same holds there. Interface specification section 4.2 states that the first SRE after reset needs no refresh
      - Refresh unit test, whose model also starts with the rule met. On a copy with the old reset value in the refresh unit and its checker, the test failed with 21 refreshes raised below the due level while an idle entry was due, and mutant M05 is still killed. In ``dvfs_basic`` (seed 31) both instances now go from the first change's PREA to its first MRW with no REFAB. The ``dvfs_overhead`` figures are unchanged. The bank and fsc unit tests and the ``dvfs_basic``, ``dvfs_abort``, ``dvfs_overhead``, ``dvfs_reset_steps``, ``dvfs_reset_one``, ``dvfs_stress``, ``power_bursty``, ``power_wake``, ``power_reset``, ``power_refresh_limits`` and ``reset`` top tests pass
+   * - C24
+     - Scheduler bounds rested on an assumed slack. The bounds of interface specification section 5 were the age cap plus 1,024 cycles and 2,048 cycles, which no one had derived, and the scheduler checker counted firmware MR commands, which firmware can repeat without limit, as waiting. Derived from the rules, the bounds are 14,000 to 38,000 cycles at x1 at points 0 to 2, and the rules give none at x4 (except at point 0 in all-bank mode), at x2 at points 2 and 3 and at x1 at point 3 in per-bank mode, because a refresh of the bank in use clears its pass-turn losses and can return before the worst slot waits of an ACT and a column command have passed
+     - Moderate
+     - Interface specification section 5.1 derives the bounds from the age cap, the queue depth, the pass turn, the timing rules, refresh and the end of a change, leaves out the cycles of urgent ports and firmware commands with a break term for each interval, and states where no bound follows. The wait assertions moved from the scheduler checker to ``lx_sched_wait_chk``, bound to the block, which computes the bounds from the active timing set and the registers and reports the longest waits of every test
+     - Assertions ``a_bank_progress``, ``a_bank_oldest`` and ``a_aged_read_beside_full_buffer`` of the scheduler wait checker in every top-level test. ``starve`` gives the longest wait of an oldest entry over the age cap, 607 cycles against 31,021, and 685 on regression seed 131. On copies of the checker with B_R set to 10 cycles, with B_O set to 300 cycles and with B_O left out of the first row, ``starve`` failed ``a_aged_read_beside_full_buffer`` and ``a_bank_oldest`` and ``random`` failed ``a_bank_progress`` (testbench document, section 4.12)
 
 5. Review of the clock waits and the reset of one instance
 ==========================================================

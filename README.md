@@ -193,7 +193,7 @@ or unit run without failing it.
 | Hold at the fast corner | The synthesized block misses hold by 55.0 ps where AXI write data enters a register-file macro straight from the block's inputs, against the macro's 50 ps hold time. Before placement the clock is ideal, so the input's minimum delay of 20 ps is all the delay the path has. `make synth` repairs setup only. In the layout of one port, hold is repaired to a margin of 20 ps before routing (1,280 buffers), and the port meets hold after detailed routing (see Layout) |
 | Layout | The PHY interface was laid out on an earlier revision with the earlier input delays, and the tables on the revision before the two clock-wait fields were added to every table. Neither has been laid out again. Units without a hold margin keep little hold after detailed routing (+0.9 ps in the refresh unit, +3.0 ps in the half-depth scheduler). Without its margin the bank machines missed hold by 0.6 ps at the fast corner after detailed routing, from the input `timing[131]`. At 30 % utilization the half-depth scheduler still had 9,653 violations after the first routing pass, against 9,245 at 45 %, and reached none after seven passes, so the earlier attempt may have needed only more time. Every layout was made on the RTL of revision df55aa3 with the layout settings of its row. Since then the refresh unit withdraws a waiting refresh at the start of a change and starts with the self-refresh rule met (code review C21 and C23), the bank unit issues a refresh only while its request stands and grants the pass turn only to a bank that did not win (C15), and every unit keeps its reset flop (C22). None of these units has been laid out again on this revision |
 | Gate-level simulation | `make gl-sim` is not run in CI because its build takes about 24 minutes and 5 GB on the shared machine. More than half of the Verilator time is spent inlining the 188,000 cell instances, and one build was stopped by the kernel when the shared machine ran out of memory. Verilator models the netlist in two states with every flop started at a random value, and the library's flop tables are replaced by plain flop models, so unknown values are checked only by `make gl-reset` |
-| Scheduler waits | An urgent entry of the other direction waits while an aged entry holds the mode, as the interface specification, section 5, states. The bounds of that section rest on an assumed slack of 1,024 cycles, which has not been derived. The pipeline model checks the slot arbiter's pass turn (code review C15) with a limit of two losses where the RTL uses four. The pass turn ends when its holder's command is chosen, not when it reaches the command bus, so a chosen ACT that the issue stage then drops still ends it, and a bank whose ACT is replaced by one to another row keeps its count of losses. The bank unit's pass-turn case meets neither |
+| Scheduler waits | An urgent entry of the other direction waits while an aged entry holds the mode, as the interface specification, section 5, states. The bounds of section 5.1 are derived, and they lie far above the waits measured, because each slot term takes every loss and turn of the pass turn at the longest gap of a timing rule (the longest count of `make top-starve` is 607 cycles against B_O = 31,021). At x4 (except at point 0 in all-bank mode), at x2 at points 2 and 3, and at x1 at point 3 in per-bank mode, the derivation gives no bound, because a refresh of the bank in use clears its losses and can come back before the worst slot waits of an ACT and a column command have passed. The scheduler wait checker asserts nothing at those settings, which `refresh_reads`, `fw_mr_x4`, `dvfs_corner` and `dvfs_stress` reach, and reports their longest counts, at most 425 cycles (`make top-fw_mr_x4`, interface specification, section 5.1). The scheduler unit test no longer runs the wait assertions, which need the block's timing set and firmware command, and keeps its own bounds on its bank model. The pipeline model checks the slot arbiter's pass turn (code review C15) with a limit of two losses where the RTL uses four. The pass turn ends when its holder's command is chosen, not when it reaches the command bus, so a chosen ACT that the issue stage then drops still ends it, and a bank whose ACT is replaced by one to another row keeps its count of losses. The bank unit's pass-turn case meets neither |
 | Late bank candidate | A candidate that changes in the cycle before a due row-hit read delays it by two cycles (24 CK instead of 16). The arbiter picks the column command in one cycle and the issue stage sends it in the next only if the bank's candidate still has the same queue index, so the read is picked again a cycle later. The scheduler changes a kept row-hit candidate only for an entry over the age cap of the other direction (interface specification, section 5), and the logs of `util_rd`, `util_mix`, `util_seq`, `random`, `refresh_reads`, `same_address`, `rmw_one_bank`, `starve` and `dvfs_stress` did not change when the issue stage was made to take the candidate of the issue cycle. That change cost the bank unit's synthesis 110 ps of setup slack (+140.4 ps to +29.6 ps, `make synth LX_UNIT=lx_bank_flat`), so it was not taken. The bank unit test, whose candidate model ranks again every cycle, measures its row-hit gaps only after twice the age cap |
 | Refresh margin at x4 | The urgency margin of section 6.1 is 14 units at x4 and 3200 MT/s and 19 at x4 and 400 MT/s, so little or no postponement is left at x4 unless POSTPONE is raised. The margin also counts a change's self-refresh exit, which the catch-up already covers |
 | Unbounded waits in a change | The leader's waits for the follower's park and done are bounded by TO_PEER, but a TO_PEER of zero never expires, as the specification states. The sequence steps have no timeout of their own, and `a_step_bound` in the sequencer checker catches a stalled step in simulation only |
