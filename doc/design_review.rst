@@ -414,11 +414,11 @@ the sign-off runs. The findings are listed below.
      - The sequencer's change module held about 760 lines of logic, past the split point of about 600
      - Minor
      - The leader and follower port, the clock waits and the change result moved into modules of their own (``lx_fsc_peer``, ``lx_fsc_clock`` and ``lx_fsc_result``)
-     - An equivalence check of ``lx_fsc`` before and after the split with eqy, the fsc unit test (2,058 passed, 0 failed, as before), ``formal-fsc`` PASS, and every unit and top-level test in CI
+     - A miter of ``lx_fsc`` before and after the split, both with every register starting at zero, checked by Yosys ``sat`` for six cycles with no difference. An unbounded proof of the same miter with abc pdr did not finish in 45 minutes, and eqy did not finish its partitions in 20 minutes. The fsc unit test (2,058 passed, 0 failed, as before) and ``formal-fsc`` PASS. The four sequencer mutants moved to their new lines
      - Closed
    * - RL2
      - Sign-off figures named different revisions, and two units had been laid out before RTL changes
      - Minor
      - Every unit layout, ``make synth``, ``make gl-sim`` and ``make gl-reset`` run on one release revision
      - ``make pnr``, ``make synth``, ``make gl-sim`` and ``make gl-reset`` (figures in the README)
-     - Closed
+     - Open. ``make synth`` and ``make gl-reset`` have run on the release candidate. The unit layouts that have not run to the end on it are listed in the README's known issues

@@ -167,11 +167,11 @@ Each names the make target that measured it.
 | Layout of `lx_optab`, same figures | no negative slack, no DRC | on the revision before the clock-wait table fields: 32,269 cells, +42.5 ps setup, +2.8 ps hold, 162,060 um, 0 violations, 171 min at a peak of 10.1 GB | `make pnr PNR_UNITS=lx_optab_flat` |
 | Layout of `lx_bank`, same figures | no negative slack, no DRC | on 77af6f4: 25,482 cells, +53.6 ps setup, +6.8 ps hold, 115,910 um, 0 violations, 48 min at a peak of 9.0 GB | `make pnr PNR_UNITS=lx_bank_flat` |
 | Layout of `lx_sched` at half depth, same figures | no negative slack, no DRC | on a32a77a: 22,322 cells, +224.0 ps setup, +3.0 ps hold, 198,670 um, 0 violations, 89 min at a peak of 8.9 GB | `make pnr PNR_UNITS=lx_sched_reduced_flat` |
-| Cells after synthesis of the whole block, on revision 0fe99f2 | none | 187,647 with 12 `fakeregfile_64x64` macros and one reset flop in each unit (about 14 minutes) | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +499.8 ps, from `paddr` through the table address decode into a shadow-table flop | `make synth` |
+| Cells after synthesis of the whole block, on the release candidate db21ed1 | none | 187,892 with 12 `fakeregfile_64x64` macros and one reset flop in each unit (4,606 s on a machine loaded with six layouts) | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +461.8 ps, from `paddr[8]` through the table address decode into a shadow-table flop | `make synth` |
 | Worst hold slack, fast corner, same netlist | 0 ps or more | -55.0 ps (see the known issues) | `make synth` |
 | Port reorder-buffer proof, 4 slots, 2 IDs | unbounded, or a stated depth | PASS, unbounded by induction over 4 steps, in 26 s. The cover run takes 6 s and reaches a beat of the later visit after every slot has been allocated twice at step 10 | `make formal-axi_port` |
-| Netlist started from X in Icarus, `rst_n` low for two cycles, on revision df55aa3 | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported. A copy of the netlist with the reset taken off the flop of `pmic_vsel_o[0]` fails with 400 unknown samples | `make gl-reset`, and the copy with `GL_NETLIST` |
+| Netlist started from X in Icarus, `rst_n` low for two cycles, on db21ed1 | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported. A copy of the netlist whose flop of `pmic_vsel_o[0]` takes its own output as its D input, so that reset never reaches it, fails with 400 unknown samples | `make gl-reset`, and the copy with `GL_NETLIST` |
 | Netlist in Verilator with the platform's cell models, both instances, `random` test, seed 11, 60 bursts per port, 3200 MT/s, refresh on, on revision df55aa3 | test passes with reads checked and at least one refresh | passed. 84 reads and 96 writes checked on the leader, 87 and 93 on the follower, 15 and 18 refreshes, no unknown data. The target took 1,446 s with two jobs: 1,056 s in Verilator at a peak of 5.08 GB, about 370 s for the C++ at -O0, and 17 s for the 11 us of simulated time. A copy of the netlist with the D input of the flop of `phy_rddata` bit 77 tied low fails with 27 read-data errors | `make gl-sim`, and the copy with `GL_NETLIST` |
 | Line coverage of the shipped RTL over the unit tests and the top-level tests | at least 90 % | 99.0 % of 628 line points | `make coverage` |
 | Branch coverage, same runs | at least 90 % | 99.0 % of 932 branch points | `make coverage` |
