@@ -9,6 +9,7 @@ SEED         ?= 1
 export TMPDIR := /tmp
 
 RTL_F        := rtl/lx_dmc.f
+TRN_F        := rtl/lx_trn.f
 CHK_F        := rtl/chk/lx_dmc_chk.f
 SIM_F        := rtl/sim/lx_sim.f
 VERILATOR    := verilator
@@ -65,6 +66,8 @@ export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_f
 lint:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) -f $(SIM_F) --top-module lx_dmc rtl/lint_waivers.vlt
 	slang --top lx_dmc -f $(RTL_F) -f $(SIM_F) -Weverything -Wno-unused -Wno-case-enum-explicit --error-limit 20
+	$(VERILATOR) --lint-only -Wall -f $(TRN_F) --top-module lx_trn rtl/lx_trn_waivers.vlt
+	slang --top lx_trn -f $(TRN_F) -Weverything -Wno-unused -Wno-case-enum-explicit --error-limit 20
 
 elab:
 	@mkdir -p $(BUILD)/elab

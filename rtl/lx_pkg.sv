@@ -86,7 +86,9 @@ package lx_pkg;
     CMD_SRE   = 4'd10,
     CMD_SRX   = 4'd11,
     CMD_PDE   = 4'd12,
-    CMD_PDX   = 4'd13
+    CMD_PDX   = 4'd13,
+    CMD_MPC   = 4'd14,
+    CMD_CBT   = 4'd15
   } lx_cmd_e;
 
   // CA bus time of a command in CK

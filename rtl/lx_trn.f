@@ -1,0 +1,14 @@
+rtl/lx_pkg.sv
+rtl/lx_trn_pkg.sv
+rtl/lx_trn_cfg_if.sv
+rtl/lx_trn_stat_if.sv
+rtl/lx_trn_op_if.sv
+rtl/lx_trn_cmp_if.sv
+rtl/lx_trn_eval_if.sv
+rtl/lx_trn_phy_if.sv
+rtl/lx_trn_mux.sv
+rtl/lx_trn_seq.sv
+rtl/lx_trn_op.sv
+rtl/lx_trn_eval.sv
+rtl/lx_trn_regs.sv
+rtl/lx_trn.sv
