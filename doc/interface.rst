@@ -134,6 +134,7 @@ of ``lx_pkg``. ``sN`` stands for ``s0``, ``s1`` and ``s2``.
    ``phy_rddata*``             in    \-     Read data (section 4.5)
    ``phy_dram_reset_n``        out   1      DRAM reset pin, active low
    ``phy_dly_*``               \-    \-     Delay-code register port (section 4.6)
+   ``trn_*``                   \-    \-     Training engine hooks (section 10.2)
    ==========================  ====  =====  =========================================
 
 The PMIC, clock-controller and DVFS inputs pass two-flop synchronizers. The peer
@@ -546,6 +547,7 @@ issued as an AXI address arrives. The channel is then woken at once. The events 
    Refresh at the due level               PDX         None
    Refresh that self-refresh entry needs  PDX         None
    Firmware MR command                    PDX         SRX
+   Window request (section 10.4)          PDX         SRX
    Change request                         PDX         SRX
    =====================================  ==========  ============
 
@@ -633,7 +635,7 @@ The global registers are listed below.
                                     [4] FSP_OP, [5] FSP_WR, [7:6] POWER (0 active,
                                     1 power-down, 2 self-refresh, 3 both),
                                     [8] FATAL, [9] MR_BUSY, [10] INIT_BUSY,
-                                    [12:11] ROLE
+                                    [12:11] ROLE, [13] TRN_GRANT (section 10.4)
    0x00C   ADDRMAP            RW    [0] BRC, [1] BANK_XOR
    0x010   QUEUE              RW    [5:0] WM_HIGH (reset 24), [13:8] WM_LOW
                                     (reset 8), [25:16] AGE_CAP cycles (reset 256)
@@ -669,6 +671,10 @@ The global registers are listed below.
    0x068   CNT_ABORT          RO    Aborted changes
    0x06C   CNT_REFRESH        RO    Refresh commands issued
    0x070   CNT_RDERR          RO    Missing and unexpected read bursts
+   0x074   TRNCTL             RW    [0] WIN_EN, [1] POST_EN (section 10.4)
+   0x078   TRN_LONGEST        RW    [15:0] longest window, cycles (reset 256)
+   0x07C   TRN_RELEASE        RW    [15:0] revoke-to-release limit, cycles
+                                    (reset 64)
    ======  =================  ====  ====================================================
 
 The sticky status bits are listed below. ``irq_event_o`` is the OR of the
@@ -697,6 +703,7 @@ event bits [7:0] with their masks, and ``irq_error_o`` that of the error bits
    18   PEER_TIMEOUT     Abort cause
    19   FATAL            A failure while undoing an abort
    20   DONE_LATE        No follower done within TO_PEER after go
+   21   TRN_TIMEOUT      The channel was taken back from the training engine
    ===  ===============  =========================================================
 
 8.3 Firmware commands
@@ -951,3 +958,551 @@ clock of section 1.2, and firmware initializes the reset instance with the
 point of that clock. It initializes a reset follower only once the leader
 shows no change in progress (STATE.CHANGE_BUSY low), and the follower then
 joins the next change that starts.
+
+10. Training engine
+===================
+
+The training and drift-tracking engine (``lx_trn``) sits between the
+controller and the PHY, one per channel, on the controller's ``clk``. It fills
+the delay codes of the active point's table (CA, write DQ, read DQ and read
+gate of each byte lane, the eight codes of section 4.6) and keeps them centred
+while temperature and voltage drift. It takes the channel from the controller
+for short windows, issues its own training commands, sweeps the PHY's delay
+codes and writes its results into the controller's shadow table of the active
+point. Between windows the controller runs traffic as before, and the PHY
+then always holds the codes of that table.
+
+The engine trains only the point whose clock runs. Firmware trains each point
+at boot by changing to it and starting a run. Write levelling, VREF training
+and DQS codes are outside the engine. CA codes are trained in a run and never
+tracked, because the DRAM's CA timing is taken not to drift.
+
+10.1 Placement
+--------------
+
+The engine's PHY switch passes the controller's ``phy_*`` signals to the PHY
+on its controller side and drives the PHY on its PHY side. The grant from the
+controller selects the side, as listed below.
+
+.. table:: PHY switch
+
+   ===============================  ===========================  ===========================
+   Signals                          Grant low                    Grant high
+   ===============================  ===========================  ===========================
+   Command slots, write data,       From the controller, with    From the engine
+   masks and enables                no register
+   Read data and valid              To the controller, with no   To the engine. The
+                                    register                     controller sees no valid
+                                                                 phase
+   ``phy_dram_reset_n``             From the controller          From the controller
+   Delay-code port                  See section 10.4.5           From the engine
+   ===============================  ===========================  ===========================
+
+10.2 Ports
+----------
+
+The engine's ports are listed below. Widths refer to the constants of
+``lx_pkg``. Each ``ctl_phy_*`` port has the width of the ``lx_dmc`` port of
+the same name without the prefix and the opposite direction, and each
+``phy_*`` port has the width and direction of the ``lx_dmc`` port of the same
+name.
+
+.. table:: Engine ports
+
+   ==========================  ====  =====  =========================================
+   Signal                      Dir   Width  Meaning
+   ==========================  ====  =====  =========================================
+   ``clk``                     in    1      Controller clock
+   ``rst_n``                   in    1      Synchronous reset, active low
+   ``ctl_phy_cmd*``,           in    \-     Command slots and write data from the
+   ``ctl_phy_wrdata*``                      controller
+   ``ctl_phy_rddata``,         out   \-     Read data to the controller
+   ``ctl_phy_rddata_valid``
+   ``ctl_phy_dram_reset_n``    in    1      DRAM reset from the controller
+   ``ctl_phy_dly_req``,        in    \-     Delay-code request of the controller
+   ``_we``, ``_idx``,
+   ``_wdata``
+   ``ctl_phy_dly_ack``,        out   \-     Delay-code answer to the controller
+   ``ctl_phy_dly_rdata``
+   ``phy_*``                   \-    \-     PHY interface, as on ``lx_dmc``
+   ``trn_req_o``               out   1      Window request (level)
+   ``trn_grant_i``             in    1      Window grant (level), the switch select
+   ``trn_revoke_i``            in    1      Release requested (level)
+   ``trn_tab_valid_o``         out   1      Table write valid
+   ``trn_tab_ready_i``         in    1      Table write ready
+   ``trn_tab_idx_o``           out   3      Delay-code index, lane x 4 + kind
+   ``trn_tab_code_o``          out   8      Delay code
+   ``trn_point_i``             in    2      Active point
+   ``trn_change_i``            in    1      Change pulse (section 10.5)
+   ``trn_desc_addr_i``         in    8      Descriptor register address
+   ``trn_desc_value_i``        in    8      Value last sent to the descriptor
+                                            register
+   ``psel``, ``penable``,      in    1      APB4 control
+   ``pwrite``
+   ``paddr``                   in    12     APB4 address
+   ``pwdata``, ``pstrb``       in    \-     APB4 write data (32), strobes (4)
+   ``prdata``                  out   32     APB4 read data
+   ``pready``, ``pslverr``     out   1      APB4 response
+   ``irq_o``                   out   1      Level, masked sticky status bits
+   ==========================  ====  =====  =========================================
+
+The controller's hooks are listed below. Each is joined to the engine port of
+the same name with the other suffix.
+
+.. table:: Controller hooks
+
+   ======================  ====  =====  ===================================================
+   Signal                  Dir   Width  Meaning
+   ======================  ====  =====  ===================================================
+   ``trn_req_i``           in    1      Window request
+   ``trn_grant_o``         out   1      Window grant, registered
+   ``trn_revoke_o``        out   1      Release requested, registered
+   ``trn_tab_valid_i``     in    1      Table write valid
+   ``trn_tab_ready_o``     out   1      Table write ready, high exactly while the grant
+                                        is high
+   ``trn_tab_idx_i``       in    3      Delay-code index
+   ``trn_tab_code_i``      in    8      Delay code
+   ``trn_point_o``         out   2      Active point (``STATE.POINT``)
+   ``trn_change_o``        out   1      One-cycle pulse (section 10.5)
+   ``trn_desc_addr_o``     out   8      ``SPDESC.ADDR``
+   ``trn_desc_value_o``    out   8      Value of the last MRW that the controller issued
+                                        to the descriptor register, select bits
+                                        included, and zero from reset until the first
+   ======================  ====  =====  ===================================================
+
+10.3 Reset
+----------
+
+The engine's ``rst_n`` follows the rules of section 1.2. From the cycle after
+the first edge that samples it low up to and including cycle 2,
+``trn_req_o``, ``trn_tab_valid_o`` and ``pready`` are low, and the engine's
+side of the switch carries NOP in every slot with its write enables and its
+delay-code request low. ``irq_o`` is low up to and including cycle 2. The
+first APB setup phase that is served is in cycle 2. The controller side of
+the switch passes through in reset whenever the grant is low, so a reset of
+the engine alone never stops the controller's traffic.
+
+The controller holds ``trn_grant_o``, ``trn_revoke_o`` and
+``trn_tab_ready_o`` low in its own reset, like its other handshake outputs.
+After a reset it grants only once it has sampled ``trn_req_i`` low.
+
+10.4 Window handshake
+---------------------
+
+10.4.1 Grant
+~~~~~~~~~~~~
+
+The controller grants a window when every condition below holds.
+
+* ``TRNCTL.WIN_EN`` is set, or the window is a post-change window (section
+  10.5) with ``TRNCTL.POST_EN`` set.
+* ``STATE.INIT_DONE`` is set and ``STATE.FATAL`` is clear.
+* ``trn_req_i`` is high, and the controller has sampled it low in some cycle
+  since the last grant fell or since reset.
+* No change is in progress or waiting, and no firmware MR or DLYCMD command
+  is in progress or waiting. A change waits while a standalone or leader
+  instance has a synchronized ``dvfs_req_i`` not yet taken, or while a
+  follower sees a ``peer_req`` that would start a change (section 9.2).
+
+While these hold, the controller prepares the channel. It stops issuing from
+the queue (admission goes on and backpressures as usual), lets every issued
+burst finish its data at the PHY pins and every read return, leaves
+power-down or self-refresh, precharges every open bank, and issues refresh
+until the debt is at most the grant level of section 10.4.2. The grant then
+rises in a cycle c in which every rule of section 4.2 from the controller's
+commands allows any command at CK 4c and no delay-code request of the
+controller is pending. The DRAM is then idle with CKE high and every bank
+closed. If a condition fails during the preparation, the controller returns
+to its normal work with no grant.
+
+A window request is a wake event of section 6.2, and no idle entry is started
+while the conditions hold.
+
+10.4.2 Refresh levels of a window
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two allowances in refresh units are derived from the registers, with U the
+urgent level and 2\ :sup:`k` the power of two of section 6.1, and shifts in
+place of division.
+
+* The release allowance Ar is ((``TRN_RELEASE`` + 32) >> k) + 1, for the
+  release limit and the code reload that follows.
+* The window allowance Aw is (``TRN_LONGEST`` >> k) + 2.
+
+The grant level is max(U - Ar - Aw, R - PULLIN - 1), and the revoke level is
+U - Ar. At most floor(T / 2\ :sup:`k`) + 1 units accrue in T cycles, so a
+window granted at the grant level is never revoked for refresh before its
+longest-window count, at any rate and in post-change windows too, and the
+debt is at most U when the controller resumes after a release or take-back.
+This holds when U - Ar - Aw is at least R - PULLIN - 1, which firmware
+ensures through POSTPONE and PULLIN. With the default registers, a typical
+3200 MT/s timing set and tREFI 3.904 us, the grant level is 54 units at x1
+and 36 at x4.
+
+10.4.3 Window
+~~~~~~~~~~~~~
+
+While the grant is high the controller issues no command and no refresh, and
+its debt grows. Admission goes on, firmware MR and DLYCMD commands wait, and
+no idle entry is started. ``STATE.TRN_GRANT`` follows the grant.
+
+The engine owns the command slots, the write data, the read data and the
+delay-code port. It issues only MRW, MRR, MPC and CBT and never opens a bank.
+It applies the read window rule of section 4.5 to its own reads, with RL and
+PHY_RL of its own table: a burst whose phases are not all in by
+``RD_WINDOW`` cycles after its nominal last phase fails its code, and the
+engine then discards read phases until that deadline has passed before it
+changes a code or releases. A missing or late burst therefore fails one code
+and never stalls a sweep.
+
+10.4.4 Release
+~~~~~~~~~~~~~~
+
+The engine releases by lowering ``trn_req_o``. It does so only when every
+condition below holds in the first cycle in which ``trn_req_o`` is low.
+
+* Every read it issued is in or past its deadline.
+* The write data of every MPC write-FIFO has been sent.
+* The DRAM is out of command-bus training.
+* Every timing rule from its own commands allows any command at the first CK
+  of that cycle.
+* No delay-code request of the engine is pending and ``trn_tab_valid_o`` is
+  low.
+
+The grant falls in the cycle after the first cycle in which the controller
+samples ``trn_req_i`` low, and the revoke falls with it. Let g be the first
+cycle with the grant low. The controller then writes delay codes from the
+shadow table of the active point and issues one MRW, in the order below.
+
+1. The CA codes of indices 0 and 4, in that order.
+2. An MRW of the descriptor register with the value in ``trn_desc_value_o``,
+   no earlier than cycle g + 6. This takes the DRAM out of command-bus
+   training, should a take-back or an engine reset have left it there.
+3. The codes of indices 1, 2, 3, 5, 6 and 7, in index order.
+
+The MRW of step 2 is the controller's first command after the window. Other
+commands that carry no data may follow it at once. RD, WR and MRR follow only
+once all eight codes are written, and no earlier than cycle g + 12, so no
+read phase of the engine can be taken for the controller's data. Cycle g + 6
+lies at least 24 CK after the engine's last command, so the engine's table
+values of tMRW, tMRR, T_MPC and T_CBT must be at most 24 CK.
+
+A firmware edit of the active point's delay codes therefore reaches the PHY
+at the end of the next window as well as at the next load. The PHY holds the
+table's codes whenever controller traffic runs, whatever the engine left in
+it, so a swept code never meets controller traffic.
+
+10.4.5 Revoke and take-back
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The controller raises ``trn_revoke_o`` in the cycle after any of the causes
+below, and holds it until the grant falls.
+
+.. table:: Revoke causes
+
+   ==========================================  =====================================
+   Cause                                       Seen in the cycle
+   ==========================================  =====================================
+   Debt at or above the revoke level           The debt reaches the level
+   A change waits (section 10.4.1)             The request would be taken with no
+                                               window
+   A firmware MR command waits                 The write of MRCMD with GO completes
+   The window has lasted ``TRN_LONGEST``       g0 + ``TRN_LONGEST`` - 1, where g0
+   cycles                                      is the first cycle of the grant
+   The enable of the window is cleared         The write of TRNCTL completes
+   ==========================================  =====================================
+
+The engine handles every revoke as a fast release. It issues nothing more
+except what leaves the DRAM idle: in command-bus training it writes back the
+CA codes it held at the window's start and issues the exit MRW. It then
+releases as soon as the conditions of section 10.4.4 hold. The position of
+its run is kept, and the code in progress is done again from its first
+operation in the next window.
+
+If ``trn_req_i`` is still high in cycle r + ``TRN_RELEASE``, where r is the
+first cycle of the revoke, the controller takes the channel back. The grant
+falls in the next cycle, which switches the command slots and the write and
+read data at once, and the controller sets ``IRQ_STATUS.TRN_TIMEOUT``. A
+``TRN_RELEASE`` of zero never expires. The controller then writes the codes
+and the descriptor register as after a release, and grants again only once it
+has sampled ``trn_req_i`` low.
+
+The delay-code port belongs to the engine in every cycle with the grant high.
+After the grant falls it stays with the engine while the engine's request is
+high, up to and including the cycle of its acknowledge, and passes to the
+controller in the cycle after. While the port is the engine's,
+``ctl_phy_dly_ack`` is low, so a controller request is held and no
+acknowledge reaches the wrong side. The engine raises no new delay-code
+request once it has sampled the grant low.
+
+The engine takes a fall of the grant while ``trn_req_o`` is high as a
+take-back, also without a revoke (a controller reset). It issues nothing
+more, completes a pending delay-code request, lowers ``trn_req_o`` and
+``trn_tab_valid_o``, ends a run with result TAKEN, counts ``CNT_TAKEN`` and
+sets ``IRQ_STATUS.TAKEN``, and ``TAKEN_CBT`` as well when the DRAM was in
+command-bus training.
+
+10.5 Post-change window
+-----------------------
+
+``trn_change_o`` pulses for one cycle when a change issues its final
+descriptor write, with the new point already in ``trn_point_o``, and in the
+cycle in which an aborted change resumes admission. ``trn_point_o`` changes
+only at the load step of a change.
+
+With ``TRNCTL.POST_EN`` set, a change that went through go offers the engine
+one window between the end of its tFC wait and its resume. The controller
+samples ``trn_req_i`` in the last cycle of the tFC wait. If it is high and has
+been sampled low since the last grant fell, the controller pays refresh down
+to the grant level (an exception to the urgent-only rule of section 6) and
+grants. In that window the revoke causes are the refresh level, the longest
+window and a clear of ``POST_EN``, because no change or firmware command can
+wait during a change. After the release the controller writes the codes and
+the descriptor register as in section 10.4.4 and resumes admission with
+step 9 of section 9.2. If ``trn_req_i`` is low in that cycle, the change
+resumes with no window. The engine raises ``trn_req_o`` in the cycle after a
+pulse whenever tracking is enabled, so a tFC wait of 3 cycles or more always
+finds the request.
+
+A follower reports done only after its own post-change window, so firmware
+sets ``TO_PEER`` above ``TRN_LONGEST`` + ``TRN_RELEASE`` + 64 cycles, or the
+leader completes with DONE_LATE. Each instance of a pair runs its own
+post-change window, and the leader's runs before it waits for the follower's
+done.
+
+10.6 Table-write port
+---------------------
+
+The engine holds ``trn_tab_idx_o`` and ``trn_tab_code_o`` stable while
+``trn_tab_valid_o`` is high, until the cycle in which ``trn_tab_ready_i`` is
+also high. In that cycle the code is written into field DLY of that index in
+the shadow table of the point in ``trn_point_o``, and an APB read issued after
+it returns the new code. Ready is low whenever the grant is low, so only the
+active point's table is written, and only in a window. The engine writes a
+result at the end of each kind of a run and at each tracking step, always
+inside the window that produced it.
+
+If an APB write of the same DLY field completes in the cycle of an engine
+write, the engine's code is kept and the APB transfer completes without
+error. An APB write of that field in any other cycle takes effect as usual,
+and the later of the two writes holds.
+
+10.7 Descriptor value in training
+---------------------------------
+
+The engine enters command-bus training with an MRW to ``trn_desc_addr_i`` of
+``trn_desc_value_i`` OR ``MODE.CBT_SET`` and leaves it with an MRW of
+``trn_desc_value_i`` unchanged. The controller issues no MRW while the grant
+is high, so the value is the same at entry and exit. The engine changes no
+bit that ``CBT_SET`` leaves clear, so the write-select and operating-select
+bits stay as the controller last sent them. Firmware keeps the two select bit
+positions of ``SPDESC`` clear in ``CBT_SET``, and the engine does not check
+this.
+
+10.8 Training commands
+----------------------
+
+Two command codes are issued only by the engine. MPC (code 14) carries its
+operand in ``phy_cmd_mr_data`` and holds the CA bus for 4 CK. CBT (code 15)
+carries a CA pattern in ``phy_cmd_addr`` bits [5:0] and holds the CA bus for
+2 CK. Every other field of both is zero. The operand selects the MPC function
+through the engine's ``MPC`` register, as listed below. The engine invents no
+JEDEC encoding: the operands, the count-register addresses and the training
+bits are register values that firmware loads.
+
+.. table:: MPC functions
+
+   ========================  ===========  ===============================================
+   Function                  Operand      Data
+   ========================  ===========  ===============================================
+   Read DQ calibration       ``MPC.RDC``  BL16 read burst as RD (section 4.5)
+   Write FIFO                ``MPC.WFF``  BL16 write data as WR (section 4.4), masks zero
+   Read FIFO                 ``MPC.RFF``  BL16 read burst of the data last written
+   Oscillator start          ``MPC.OSC``  None
+   ========================  ===========  ===============================================
+
+A CBT is answered with a burst in the shape of an MRR (section 4.5). Each
+lane's echo of the pattern is in bits [5:0] of that lane's byte of the first
+beat (bits [5:0] for lane 0, [13:8] for lane 1), and the other bits carry no
+meaning. An MRR of an oscillator count register returns each lane's value in
+that lane's byte of the first beat, so lane 0 is in bits [7:0] as section 4.5
+gives for the controller.
+
+The read DQ calibration data is 16 beats per lane. Beat b of lane l is 0xFF
+when bit b of ``RDC_PAT`` is set and 0x00 when clear, XOR the lane's byte of
+``RDC_INV``. Firmware loads the DRAM's pattern registers to match, for example
+with the engine's MR list.
+
+Read DQ calibration and read FIFO count as a BL16 RD, and write FIFO as a
+BL16 WR, in every data-bus and turnaround rule of section 4.2. The rules below
+bind as well. T_MPC, T_CBT and T_OSC are fields of the engine's table, and the
+other names are those of section 4.2.
+
+.. table:: Timing rules of the training commands
+
+   ================================  ======================================  ================
+   From                              To                                      Minimum gap
+   ================================  ======================================  ================
+   MPC, every function               MRW, CBT, MPC oscillator start, and     T_MPC
+                                     every command that carries no data
+   MPC oscillator start              MRR                                     T_OSC
+   MPC oscillator start              MPC with data                           T_MPC
+   CBT                               CBT, MRW                                T_CBT
+   MRW                               MPC, CBT                                tMRW
+   MRR                               MPC, CBT                                tMRR
+   ================================  ======================================  ================
+
+The states below also bind.
+
+* MPC and CBT need every bank closed.
+* Command-bus training starts with an MRW to the descriptor register whose
+  value has a bit of ``CBT_SET`` set and ends with an MRW to it whose value
+  has none. In training only CBT and MRW to the descriptor register are
+  issued, and CBT is issued only in training.
+* The oscillator counts for T_OSC after its start. A start while it runs
+  starts it again. Other commands may follow a start, and a count read before
+  T_OSC has passed is a timing violation.
+* CA codes take effect on the next command, so the engine writes the CA codes
+  it held at entry back into the PHY before the exit MRW.
+
+The engine takes RL, WL, PHY_RL, tCCD, tWTR, tRTW, tMRW and tMRR from its own
+table of the point in ``trn_point_i``, which firmware loads with the values of
+the controller's table of that point.
+
+10.9 Registers
+--------------
+
+10.9.1 Access
+~~~~~~~~~~~~~
+
+The engine's APB4 slave has the rules of section 8.1. Every address not
+listed below, including every address from 0x500 up, completes with PSLVERR
+and no effect and sets ``IRQ_STATUS.APB_ERR``. A register written while a run
+or a tracking pass is active is used from the engine's next read of it, and
+the outcome of the sweep in progress is then free. The counters are 32 bits
+and wrap.
+
+10.9.2 Engine registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine's registers are listed below. Index n of RESULT and FAIL is the
+delay-code index, lane x 4 + kind.
+
+.. table:: Engine registers
+
+   ==============  ============  ====  ======================================================
+   Offset          Name          Type  Fields
+   ==============  ============  ====  ======================================================
+   0x000           ID            RO    0x4C54_0100
+   0x004           CTRL          RW    [0] START (write 1, reads 0), [1] STOP (write 1,
+                                       reads 0), [4] TRACK_EN, [12:8] PROC_EN (bit 8 CA,
+                                       9 read gate, 10 read DQ, 11 write DQ, 12 oscillator
+                                       baseline, reset 0x1F)
+   0x008           STATUS        RO    [0] RUN_BUSY, [1] REQ, [2] GRANT, [3] CBT (DRAM in
+                                       command-bus training), [6:4] PROC (0 CA, 1 read
+                                       gate, 2 read DQ, 3 write DQ, 4 oscillator baseline,
+                                       5 tracking, 7 none), [9:8] POINT, [14:12] RESULT of
+                                       the last run, [23:16] CODE of lane 0 in the sweep
+   0x00C           FAIL          RO    [7:0] bit n set when code n found no passing code in
+                                       the last run, [15:8] bit n set when the last
+                                       tracking step of code n found none
+   0x010 + 4k      SWEEP0..3     RW    Sweep of kind k: [7:0] FIRST (reset 0), [15:8] LAST
+                                       (reset 255), [19:16] STEP (reset 1, 0 taken as 1)
+   0x020           REPEAT        RW    [3:0] REPEATS per code (reset 4), [11:8] PASSES
+                                       needed per code (reset 4). Zero is taken as 1, and
+                                       PASSES above REPEATS as REPEATS
+   0x024           INTERVAL      RW    [23:0] tracking interval, cycles (reset 65,536)
+   0x028           SPAN          RW    [7:0] tracking span, codes each side (reset 4)
+   0x02C           OSC           RW    [15:0] GAIN (signed), [20:16] SHIFT, [30:24] CLAMP
+   0x030           MPC           RW    Operands: [7:0] RDC, [15:8] WFF, [23:16] RFF,
+                                       [31:24] OSC
+   0x034           MODE          RW    [7:0] CBT_SET, [15:8] OSC_LSB and [23:16] OSC_MSB
+                                       count-register addresses
+   0x038           MR_COUNT      RW    [3:0] entries of the MR list (0 to 8)
+   0x03C           SEED          RW    [31:0] write FIFO data seed (reset 1, 0 taken as 1)
+   0x040 + 4i      MR0..7        RW    MR list pair: [7:0] address, [15:8] value
+   0x060           CBT_PAT       RW    CA patterns 0 to 3 in [5:0], [13:8], [21:16],
+                                       [29:24]
+   0x064           RDC_PAT       RW    [15:0] read DQ calibration level of beat b in bit b
+   0x068           RDC_INV       RW    [7:0] lane 0 and [15:8] lane 1 inversion mask
+   0x070           IRQ_STATUS    W1C   Sticky status bits (table below)
+   0x074           IRQ_MASK      RW    Enable of each status bit
+   0x080           CNT_WINDOW    RO    Windows granted
+   0x084           CNT_TRACK     RO    Tracking passes finished
+   0x088           CNT_TAKEN     RO    Take-backs
+   0x08C           CNT_RDMISS    RO    Engine bursts not whole by their deadline
+   0x090           RUN_CYCLES    RO    Cycles from START to the end of the last run
+   0x0A0 + 4l      SUM0..1       RO    Running sums of lane l: [9:0] read DQ, [25:16] read
+                                       gate, two's complement
+   0x100 + 4n      RESULT0..7    RO    Last sweep of code n: [7:0] FIRST, [15:8] LAST,
+                                       [23:16] CENTRE, [31:24] WIDTH (codes in the run,
+                                       at most 255, 0 when none passed)
+   0x120 + 8p +    BASE          RW    Oscillator baseline of point p, lane l: [15:0]
+   4l                                  COUNT, [23:16] CODE (write DQ), [31] VALID
+   0x140 + 4l      OSC_LAST0..1  RO    Last count of lane l: [15:0] COUNT, [31:24] STEP
+                                       (signed)
+   0x400 + 0x40p   Table p       RW    Engine table of point p (below)
+   ==============  ============  ====  ======================================================
+
+The sticky status bits are listed below. ``irq_o`` is the OR of the bits with
+their masks.
+
+.. table:: Engine IRQ_STATUS bits
+
+   ===  ===========  =============================================================
+   Bit  Name         Set when
+   ===  ===========  =============================================================
+   0    RUN_DONE     A run ended, with any result
+   1    TRACK_DONE   A tracking pass ended
+   8    RUN_FAIL     A run ended with result FAILED
+   9    TRACK_FAIL   A tracking step found no passing code on a lane
+   10   TAKEN        The channel was taken back from the engine
+   11   TAKEN_CBT    It was taken back in command-bus training
+   12   CHANGED      A change ended a run
+   13   APB_ERR      An APB transfer got PSLVERR
+   ===  ===========  =============================================================
+
+The run results in ``STATUS.RESULT`` are listed below.
+
+.. table:: Run results
+
+   =====  =======  ===============================================================
+   Value  Name     Meaning
+   =====  =======  ===============================================================
+   0      NONE     No run since reset
+   1      DONE     Every enabled kind found a passing code on both lanes
+   2      FAILED   Some kind found no passing code on a lane
+   3      CHANGED  A change pulse arrived during the run
+   4      STOPPED  Firmware wrote STOP
+   5      TAKEN    The channel was taken back during the run
+   =====  =======  ===============================================================
+
+Each engine table holds the fields below, each in its own 32-bit register,
+value in the low bits. Firmware writes RL to tMRR with the values of the
+controller's table of the same point.
+
+.. table:: Engine table fields (offset from the table base)
+
+   ======  =======  =====  ===================================================
+   Offset  Name     Bits   Meaning
+   ======  =======  =====  ===================================================
+   0x00    RL       12     Read latency, CK
+   0x04    WL       12     Write latency, CK
+   0x08    PHY_RL   4      PHY read latency, cycles
+   0x0C    T_CCD    12     tCCD of BL16, CK
+   0x10    T_WTR    12     tWTR, CK
+   0x14    T_RTW    12     Read to write extra gap, CK
+   0x18    T_MRW    12     MRW to any command, CK
+   0x1C    T_MRR    12     MRR to any command, CK
+   0x20    T_MPC    12     MPC to the commands of section 10.8, CK
+   0x24    T_CBT    12     CBT to CBT or MRW, CK
+   0x28    T_OSC    16     Oscillator start to count read, CK
+   ======  =======  =====  ===================================================
+
+10.9.3 Controller registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The controller's TRNCTL, TRN_LONGEST and TRN_RELEASE registers, the
+``STATE.TRN_GRANT`` bit and the ``IRQ_STATUS.TRN_TIMEOUT`` error bit are listed
+in section 8.2. TRNCTL resets to zero, so no window is granted until firmware
+enables one.
