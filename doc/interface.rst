@@ -1020,8 +1020,9 @@ name.
    ``ctl_phy_rddata_valid``
    ``ctl_phy_dram_reset_n``    in    1      DRAM reset from the controller
    ``ctl_phy_dly_req``,        in    \-     Delay-code request of the controller
-   ``_we``, ``_idx``,
-   ``_wdata``
+   ``ctl_phy_dly_we``,
+   ``ctl_phy_dly_idx``,
+   ``ctl_phy_dly_wdata``
    ``ctl_phy_dly_ack``,        out   \-     Delay-code answer to the controller
    ``ctl_phy_dly_rdata``
    ``phy_*``                   \-    \-     PHY interface, as on ``lx_dmc``
@@ -1333,8 +1334,8 @@ when bit b of ``RDC_PAT`` is set and 0x00 when clear, XOR the lane's byte of
 ``RDC_INV``. Firmware loads the DRAM's pattern registers to match, for example
 with the engine's MR list.
 
-Read DQ calibration and read FIFO count as a BL16 RD, and write FIFO as a
-BL16 WR, in every data-bus and turnaround rule of section 4.2. The rules below
+Read DQ calibration, read FIFO and CBT count as a BL16 RD, and write FIFO as
+a BL16 WR, in every data-bus and turnaround rule of section 4.2. The rules below
 bind as well. T_MPC, T_CBT and T_OSC are fields of the engine's table, and the
 other names are those of section 4.2.
 
@@ -1359,9 +1360,9 @@ The states below also bind.
   value has a bit of ``CBT_SET`` set and ends with an MRW to it whose value
   has none. In training only CBT and MRW to the descriptor register are
   issued, and CBT is issued only in training.
-* The oscillator counts for T_OSC after its start. A start while it runs
-  starts it again. Other commands may follow a start, and a count read before
-  T_OSC has passed is a timing violation.
+* The oscillator counts for T_OSC after its start, and a start while it runs
+  starts it again. Commands other than the count read may follow a start at
+  the gaps above.
 * CA codes take effect on the next command, so the engine writes the CA codes
   it held at entry back into the PHY before the exit MRW.
 
@@ -1506,3 +1507,244 @@ The controller's TRNCTL, TRN_LONGEST and TRN_RELEASE registers, the
 ``STATE.TRN_GRANT`` bit and the ``IRQ_STATUS.TRN_TIMEOUT`` error bit are listed
 in section 8.2. TRNCTL resets to zero, so no window is granted until firmware
 enables one.
+
+10.10 Procedures
+----------------
+
+10.10.1 Runs
+~~~~~~~~~~~~
+
+A write of ``CTRL.START`` while no run is busy starts a run of the point in
+``trn_point_i``, and a START while a run is busy is ignored. The run first
+writes the MR list (MR0 up to ``MR_COUNT`` entries) with MRW, at the start of
+its first window, and then trains the kinds enabled in ``PROC_EN`` in the
+order CA, read gate, read DQ, write DQ and oscillator baseline. The engine
+requests a window whenever the run has work and keeps each window until the
+run ends or a revoke comes. Each later window resumes at the saved position.
+
+A run ends when its last kind is done (result DONE or FAILED), at a change
+pulse, also between windows (CHANGED), at a write of ``CTRL.STOP`` (STOPPED),
+or at a take-back (TAKEN). A STOP in a window is handled as a revoke. Every
+end sets ``RUN_DONE``, and ``RUN_CYCLES`` then holds the cycles from the
+START write to the end. Codes already written stay in the table and in the
+RESULT registers. ``FAIL[7:0]`` clears at START.
+
+10.10.2 Sweeps
+~~~~~~~~~~~~~~
+
+The codes of a sweep of kind k are ``SWEEP``\ k.FIRST, FIRST + STEP and so on
+up to LAST, with no wrap past 255. Both lanes take the same code, and each
+lane is judged on its own. At each code the engine writes the code of the
+kind into the PHY for both lanes and issues ``REPEATS`` operations back to
+back at the gaps of its table. The code passes on a lane when at least
+``PASSES`` of them pass on it. The next code is written only once every
+return of the current code is in or past its deadline.
+
+The result of a lane is the longest run of consecutive passing codes of the
+sweep, and the first such run when two are equally long. FIRST and LAST are
+its edges, CENTRE is (FIRST + LAST) >> 1 and WIDTH its number of codes. At
+the end of the kind, the engine writes CENTRE into the PHY and into the table
+for each lane with a passing code. For a lane with none it writes back into
+the PHY the code held at the kind's start, leaves the table, and sets the
+lane's bit in ``FAIL[7:0]``, and the run will end with FAILED. The RESULT
+register of the code is written in both cases.
+
+The pass rule of each kind is listed below. A burst is on time when its first
+phase arrives at the nominal cycle and phase of section 4.5, computed with the
+engine's table, and its phases follow without a gap. A CBT echo has the
+timing of an MRR.
+
+.. table:: Pass rules
+
+   ==========  ============================================  =============================================
+   Kind        Operation at each repeat r                    Passes on a lane when
+   ==========  ============================================  =============================================
+   CA          CBT with pattern r mod 4 of ``CBT_PAT``       The echo is on time and the lane's echo bits
+                                                             equal the pattern
+   Read gate   MPC read DQ calibration                       The burst is on time and the lane's 16 bytes
+                                                             equal the calibration data (section 10.8)
+   Read DQ     MPC read DQ calibration                       As for read gate
+   Write DQ    MPC write FIFO with 16 beats of new data,     The read-back burst is on time and the lane's
+               then MPC read FIFO                            16 bytes equal those written
+   ==========  ============================================  =============================================
+
+The CA sweep runs in command-bus training. The engine enters it at the start
+of each window of the kind and, before the exit MRW, writes back the CA codes
+of both lanes that the PHY held at the window's start. The read gate sweep
+runs with the read DQ codes of the table, the read DQ sweep with the read
+gate codes of the table or of this run, and the write DQ sweep with both read
+codes so set.
+
+The write FIFO data comes from a 32-bit LFSR with the polynomial x^32 + x^22
++ x^2 + x + 1, seeded with ``SEED`` at the start of the run and advanced once
+per phase. The data of a phase is the state after its step.
+
+10.10.3 Oscillator baseline
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the write DQ codes at their centres, the engine issues MPC oscillator
+start, waits T_OSC, and issues MRR of ``MODE.OSC_LSB`` and then of
+``MODE.OSC_MSB``. The count of lane l is its MSB byte x 256 plus its LSB
+byte. The engine stores into ``BASE`` of the point and lane the count, the
+lane's write DQ code in the PHY and VALID, and into ``OSC_LAST`` the count
+with a step of zero. A count read whose burst is not on time leaves the
+baseline, sets the FAIL bit of the lane's write DQ code and ends the run with
+FAILED. BASE is writable, so firmware can save and restore baselines.
+
+10.10.4 Tracking
+~~~~~~~~~~~~~~~~
+
+With ``CTRL.TRACK_EN`` set and no run busy, a tracking pass of the active
+point starts ``INTERVAL`` cycles after the end of the previous pass or after
+TRACK_EN was set, and at once after a change pulse. A pass has three steps in
+the order read gate, read DQ, and oscillator with write DQ. Outside a
+post-change window each step takes a window of its own and the engine
+releases after it. In a post-change window the engine runs the whole pass.
+Each step starts by reading the codes of its kind for both lanes from the PHY.
+A change pulse ends a pass in progress and starts a new one.
+
+A read gate or read DQ step centres lane l on s = c + D, where c is the code
+read from the PHY and D the drift offset of section 10.10.5, limited to the
+kind's range. Sweep position i runs from -``SPAN`` to +``SPAN`` in steps of
+one, and lane l then takes code s + i. A position outside FIRST to LAST of
+the kind is not tested on that lane, and every lane is judged as in a run.
+The new code of a lane is the CENTRE of its longest passing run, so a run
+that reaches an end of the sweep counts that end as its edge. The engine
+writes the new code into the PHY, the table and RESULT. A lane with no
+passing code gets c written back into the PHY, its table code is left, its
+bit in ``FAIL[15:8]`` is set together with ``IRQ_STATUS.TRACK_FAIL``, and
+its running sum is left. A passing step clears its FAIL bit.
+
+The write DQ step runs the oscillator as in section 10.10.3. For each lane
+whose baseline of the point is VALID, the step is ((count - COUNT) x GAIN)
+>>> SHIFT, taken without overflow and limited to -CLAMP to +CLAMP, and the
+new code is CODE + step, limited to 0 to 255. The code is written into the
+PHY and the table, and the count and step into ``OSC_LAST``. Because every
+step starts from the baseline code, errors do not accumulate. A lane with no
+valid baseline keeps its code.
+
+A pass that ends sets ``TRACK_DONE`` and counts ``CNT_TRACK``. With the
+default registers each step of a pass fits a window of 256 cycles at
+3200 MT/s.
+
+10.10.5 Drift while away
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine keeps a running sum per lane for read gate and for read DQ, in
+10-bit two's complement that saturates at -512 and 511. Every passing read
+gate or read DQ step adds the new code minus s to the sum of its kind and
+lane. The engine also keeps a snapshot of the sums per point, each with a
+valid bit, and its own point, which it takes from ``trn_point_i`` when it
+leaves reset.
+
+At a change pulse that shows a point other than its own, the engine stores
+the sums as the snapshot of its old point and takes the new point. The first
+read gate step and the first read DQ step of each lane at the new point then
+use D = sum - snapshot of the new point, or zero when that snapshot is not
+valid. Every later step, and every step after a run of the point, uses zero.
+Reset clears the sums and the valid bits.
+
+10.11 Corner cases
+------------------
+
+The outcome of each corner case is listed below.
+
+.. table:: Engine corner cases
+
+   ==========================================  ==============================================================
+   Case                                        Outcome
+   ==========================================  ==============================================================
+   A read gate code that loses the burst or    The code fails on the lane. The engine discards read phases
+   shifts it late                              until the burst's deadline before it writes the next code or
+                                               releases, so no late phase reaches the controller and the
+                                               controller sees no RD_MISSING or RD_UNEXPECTED. A burst not
+                                               whole by its deadline counts in ``CNT_RDMISS``
+   Revoke during command-bus training          The engine issues no further CBT, writes back the CA codes
+                                               of the window's start, issues the exit MRW and releases after
+                                               tMRW. The next window enters training again and resumes at the
+                                               code in progress
+   A change request meets a window in any      Revoke, fast release, code reload and descriptor write, then
+   procedure                                   the change. A run ends with CHANGED at the change pulse, and a
+                                               tracking pass starts again after it
+   A return to a point after a long stay       The first read-side steps at the point start from the table
+   elsewhere                                   code plus the change of the sums (section 10.10.5)
+   Refresh at x4 under full load with windows  Each grant waits for the pay-down to the grant level. No window
+   requested                                   is revoked for refresh before ``TRN_LONGEST``, and the debt
+                                               never passes POSTPONE
+   A change during a full run, between         The run ends with CHANGED at the pulse. The codes it wrote stay
+   windows                                     in the old point's table
+   Engine reset during a window                ``trn_req_o`` falls and the engine's slots carry NOP from the
+                                               cycle after the first low sample, and a pending delay-code
+                                               request is withdrawn, which the PHY accepts as in a controller
+                                               reset. The controller sees a release, reloads the codes and
+                                               writes the descriptor register, which ends command-bus
+                                               training. Late read phases of the engine reach the controller
+                                               before its first read, and each sets RD_UNEXPECTED. The run is
+                                               lost with every engine register
+   Controller reset during a window            The grant falls, and the engine takes it as a take-back (section
+                                               10.4.5) with result TAKEN. The controller initializes the DRAM
+                                               again, and firmware starts a new run after it
+   The longest-window count expires            Revoke in cycle g0 + ``TRN_LONGEST``, fast release, and the run
+                                               resumes in the next window
+   An engine that does not release             Take-back in cycle r + ``TRN_RELEASE`` + 1, TRN_TIMEOUT set,
+                                               the delay-code port handed over only after the engine's pending
+                                               acknowledge, codes reloaded and the descriptor written, and no
+                                               grant until ``trn_req`` has been low. Late read phases of the
+                                               engine set RD_UNEXPECTED as in an engine reset
+   Take-back during command-bus training       As above. The descriptor write takes the DRAM out of training
+                                               after the CA codes are reloaded, so controller traffic is
+                                               correct. The engine sets TAKEN_CBT and ends the run with
+                                               TAKEN. Firmware starts a new run, CA included, because the CA
+                                               sweep of that run is lost
+   An APB write of a code the engine writes    The engine's code is kept when both complete in one cycle, and
+                                               otherwise the later write holds (section 10.6)
+   Tracking at the edge of the eye             The sweep is limited to the kind's range and the run is centred
+                                               with the sweep's end as its edge, so the code moves inwards. A
+                                               step with no passing code leaves the code and raises TRACK_FAIL
+   Post-change windows in both instances       Each instance runs its own window. The leader's wait for done
+   while the leader waits for the follower's   runs from go as before, so TO_PEER must cover the follower's
+   done                                        window (section 10.5)
+   ==========================================  ==============================================================
+
+10.12 Change overhead with the engine
+-------------------------------------
+
+The controller's overhead of a change stays at most 64 cycles when a window
+is open at the request and when a post-change window is held. It is measured
+as in the testbench document, section 4.2, with the additions below.
+
+* The engine's reads in flight at the revoke count as drained work, so the
+  window of the measurement starts no earlier than their last data phase at
+  the PHY pins.
+* The gaps that follow the engine's commands, and the refresh before a
+  post-change grant, are taken out by the rules of the channel trace like
+  those of the change's own commands.
+* The time from the first cycle of a post-change grant to the first cycle
+  with ``trn_req`` low is taken out and reported beside the overhead as the
+  engine's time.
+
+The budget below holds the allowances of a change, including the two rows
+of the engine. A window open at the request replaces the row of the stop and
+the drain detection, so the sums are 50 cycles with no window, 60 with a
+window open at the request, 54 with a post-change window and 64 with both.
+
+.. table:: Change overhead budget
+
+   ===========================================================  ======
+   Step                                                         Cycles
+   ===========================================================  ======
+   Request synchronizer and accept                              4
+   Stop admission and drain detection                           4
+   PREA, MR writes, SRE and PDE beyond their timings            8
+   Peer park and go                                             4
+   PMIC handshake synchronizers                                 6
+   Clock handshake synchronizers                                6
+   Timing set and eight delay codes                             10
+   PDX, SRX and switch list beyond their timings                4
+   Resume and status                                            4
+   Window open at the request: revoke, fast release with the    14
+   exit from command-bus training, grant fall, CA pair and
+   descriptor write, in place of the stop and drain row
+   Post-change window: grant at the end of tFC and resume       4
+   after the release
+   ===========================================================  ======
