@@ -37,6 +37,9 @@
 #define LX_REG_CNT_ABORT            0x068u
 #define LX_REG_CNT_REFRESH          0x06Cu
 #define LX_REG_CNT_RDERR            0x070u
+#define LX_REG_TRNCTL               0x074u
+#define LX_REG_TRN_LONGEST          0x078u
+#define LX_REG_TRN_RELEASE          0x07Cu
 
 #define LX_ID_VALUE                 0x4C580100u
 
@@ -141,6 +144,8 @@
 #define LX_STATE_INIT_BUSY_MASK     0x00000400u
 #define LX_STATE_ROLE_SHIFT         11u
 #define LX_STATE_ROLE_MASK          0x00001800u
+#define LX_STATE_TRN_GRANT_SHIFT    13u
+#define LX_STATE_TRN_GRANT_MASK     0x00002000u
 
 #define LX_POWER_ACTIVE             0u
 #define LX_POWER_PD                 1u
@@ -246,6 +251,18 @@
 #define LX_DVFS_CAUSE_SHIFT         4u
 #define LX_DVFS_CAUSE_MASK          0x000000F0u
 
+#define LX_TRNCTL_WIN_EN_SHIFT      0u
+#define LX_TRNCTL_WIN_EN_MASK       0x00000001u
+#define LX_TRNCTL_POST_EN_SHIFT     1u
+#define LX_TRNCTL_POST_EN_MASK      0x00000002u
+
+#define LX_TRN_LONGEST_SHIFT        0u
+#define LX_TRN_LONGEST_MASK         0x0000FFFFu
+#define LX_TRN_LONGEST_RESET        256u
+#define LX_TRN_RELEASE_SHIFT        0u
+#define LX_TRN_RELEASE_MASK         0x0000FFFFu
+#define LX_TRN_RELEASE_RESET        64u
+
 /* -------------------------------------------------------------------------- */
 /* Change results and causes, as in DVFS and the request status               */
 /* -------------------------------------------------------------------------- */
@@ -286,6 +303,7 @@
 #define LX_IRQ_PEER_TIMEOUT         (1u << 18)
 #define LX_IRQ_FATAL                (1u << 19)
 #define LX_IRQ_DONE_LATE            (1u << 20)
+#define LX_IRQ_TRN_TIMEOUT          (1u << 21)
 
 #define LX_IRQ_EVENT_BITS           0x000000FFu
 #define LX_IRQ_ERROR_BITS           0xFFFFFF00u
