@@ -1259,8 +1259,9 @@ to the grant level (an exception to the urgent-only rule of section 6) and
 grants. In that window the revoke causes are the refresh level, the longest
 window and a clear of ``POST_EN``, because no change or firmware command can
 wait during a change. After the release the controller writes the codes and
-the descriptor register as in section 10.4.4 and resumes admission with
-step 9 of section 9.2. If ``trn_req_i`` is low in that cycle, the change
+the descriptor register as in section 10.4.4, and it resumes admission
+(step 9 of section 9.2) in the cycle after the grant falls, with its data
+commands held as that section gives. If ``trn_req_i`` is low in that cycle, the change
 resumes with no window. The engine raises ``trn_req_o`` in the cycle after a
 pulse whenever tracking is enabled, so a tFC wait of 3 cycles or more always
 finds the request.
