@@ -8,8 +8,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lx_trn_pkg.sv"
 
 // Unit shells hold only their ports until the unit's body is written, so their
 // inputs are unread and their outputs undriven. Each line goes with its body.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_mux.sv"
-lint_off -rule UNDRIVEN -file "*rtl/lx_trn_mux.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_seq.sv"
 lint_off -rule UNDRIVEN -file "*rtl/lx_trn_seq.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_op.sv"
