@@ -12,8 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_seq.sv"
 lint_off -rule UNDRIVEN -file "*rtl/lx_trn_seq.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_op.sv"
 lint_off -rule UNDRIVEN -file "*rtl/lx_trn_op.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_eval.sv"
-lint_off -rule UNDRIVEN -file "*rtl/lx_trn_eval.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_regs.sv"
 lint_off -rule UNDRIVEN -file "*rtl/lx_trn_regs.sv"
 
