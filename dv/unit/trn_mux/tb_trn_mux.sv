@@ -334,19 +334,20 @@ module tb_trn_mux;
     bit   eng_req;
     bit   owner_eng;
     bit   torn;
+    bit   bad;
     dly_t want;
 
     eng_req = eng_dly.req && !eng_idle;
     if (grant) owner_eng = !(!last_eng && ctl_dly.req && (!last_grant || !last_ack));
     else owner_eng = last_eng && eng_req && (last_grant || !last_ack);
-    torn     = last_open && (owner_eng != last_eng);
+    torn = last_open && (owner_eng != last_eng);
 
-    want     = owner_eng ? eng_dly : ctl_dly;
+    want = owner_eng ? eng_dly : ctl_dly;
     want.req = !torn && (owner_eng ? eng_req : ctl_dly.req);
-    `FAIL_IF(
-        phy_dly_req != want.req || (want.req && (phy_dly_we != want.we || phy_dly_idx != want.idx || phy_dly_wdata != want.wdata)),
-        $sformatf("PHY delay-code request %0d not the %s's (grant %0d, torn %0d)", phy_dly_req,
-                  owner_eng ? "engine" : "controller", grant, torn))
+    bad = phy_dly_req != want.req || (want.req && (phy_dly_we != want.we
+        || phy_dly_idx != want.idx || phy_dly_wdata != want.wdata));
+    `FAIL_IF(bad, $sformatf("PHY delay-code request %0d not the %s's (grant %0d, torn %0d)",
+                            phy_dly_req, owner_eng ? "engine" : "controller", grant, torn))
 
     ctl_ack = ctl_phy_dly_ack;
     eng_ack = eng.dly_ack;
