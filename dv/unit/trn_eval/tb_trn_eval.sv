@@ -637,6 +637,24 @@ module tb_trn_eval;
     expect_run(0, 0, 0, 0, 0, "tracking with no tested passing code");
     expect_run(1, 36, 44, 40, 9, "tracking, all passing");
     count_empty++;
+
+    // A code not tested in the middle of a sweep neither ends nor extends a
+    // run: lane 0 skips code 83 inside a run, lane 1 skips code 85 after a
+    // failing code
+    clear_sweep();
+    for (int code_at = 80; code_at <= 88; code_at++) begin
+      int                   code      [NUM_LANES];
+      int                   good      [NUM_LANES];
+      logic [NUM_LANES-1:0] lane_mask;
+      code      = '{code_at, code_at};
+      lane_mask = {code_at != 85, code_at != 83};
+      good[0]   = good_bursts(code_at >= 81 && code_at <= 86);
+      good[1]   = good_bursts(code_at != 84);
+      send_code(code, lane_mask, good);
+    end
+    drain();
+    expect_run(0, 81, 86, 83, 5, "run across an untested code");
+    expect_run(1, 80, 83, 81, 4, "untested code after a failure");
   endtask
 
   // ---------------------------------------------------------------------------
