@@ -206,7 +206,6 @@ module tb_trn_mux;
   // Engine side idle from the cycle after an edge that samples the top reset
   // low up to and including cycle 2 after its release.
   int    idle_left;
-  logic  rst_in_q;
 
   // Delay-code owner in the last cycle, with that cycle's grant and PHY ack
   bit    last_eng;
@@ -244,7 +243,6 @@ module tb_trn_mux;
   int                      count_rise_open;
   int                      count_ctl_waits;
   int                      count_eng_blocked;
-  int                      count_reset_open;
   int                      count_withdrawn;
   int                      count_cmd_granted;
   int                      count_cmd_ungranted;
