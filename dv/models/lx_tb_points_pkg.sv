@@ -174,6 +174,50 @@ package lx_tb_points_pkg;
   };
 
   // ---------------------------------------------------------------------------
+  // Training
+  // ---------------------------------------------------------------------------
+  // The DRAM's own encodings, which firmware loads into the engine's MPC and
+  // MODE registers and its pattern registers
+  localparam logic [MR_W-1:0] MPC_OP_RFF = 8'h41;
+  localparam logic [MR_W-1:0] MPC_OP_RDC = 8'h43;
+  localparam logic [MR_W-1:0] MPC_OP_WFF = 8'h47;
+  localparam logic [MR_W-1:0] MPC_OP_OSC = 8'h4b;
+  localparam logic [MR_W-1:0] OSC_LSB_ADDR = 8'd18;
+  localparam logic [MR_W-1:0] OSC_MSB_ADDR = 8'd19;
+  localparam logic [MR_W-1:0] CBT_SET_BITS = 8'h01;
+
+  // Read DQ calibration level of beats 0 to 7 and 8 to 15, and the inversion
+  // mask of lanes 0 and 1
+  localparam logic [MR_W-1:0] RDC_PAT_ADDR[2] = '{8'd32, 8'd40};
+  localparam logic [MR_W-1:0] RDC_INV_ADDR[2] = '{8'd15, 8'd20};
+
+  typedef enum int {
+    MPC_FN_NONE,
+    MPC_FN_RDC,
+    MPC_FN_WFF,
+    MPC_FN_RFF,
+    MPC_FN_OSC
+  } lx_tb_mpc_e;
+
+  // Engine table timings beyond the controller's, as max(ceil(ns / tCK), nCK)
+  localparam int TRN_TIX_MPC = 0;
+  localparam int TRN_TIX_CBT = 1;
+  localparam int TRN_TIX_OSC = 2;
+  localparam int NUM_TRN_TIM = 3;
+
+  localparam real TRN_TIM_NS[NUM_TRN_TIM][NUM_POINTS] = '{
+      '{10.0, 10.0, 10.0, 10.0},  // T_MPC
+      '{5.0, 5.0, 5.0, 5.0},  // T_CBT
+      '{0.0, 0.0, 0.0, 0.0}  // T_OSC
+  };
+
+  localparam int TRN_TIM_NCK[NUM_TRN_TIM][NUM_POINTS] = '{
+      '{8, 8, 8, 8},  // T_MPC
+      '{8, 8, 8, 8},  // T_CBT
+      '{512, 512, 512, 512}  // T_OSC
+  };
+
+  // ---------------------------------------------------------------------------
   // Conversions
   // ---------------------------------------------------------------------------
   function automatic int ns_to_ck(real ns, int nck, real tck_ps);
@@ -190,6 +234,11 @@ package lx_tb_points_pkg;
       TIX_REFI:   return int'($floor(TIM_NS[idx][point] * 1000.0 / CLK_PERIOD_PS[point]));
       default:    return ns_to_ck(TIM_NS[idx][point], TIM_NCK[idx][point], real'(TCK_PS[point]));
     endcase
+  endfunction
+
+  // Register value of T_MPC, T_CBT or T_OSC in the engine's table
+  function automatic int trn_tim_reg(int point, int idx);
+    return ns_to_ck(TRN_TIM_NS[idx][point], TRN_TIM_NCK[idx][point], real'(TCK_PS[point]));
   endfunction
 
   // tCKELCK and tCKCKEH in CK of a point's clock
@@ -234,7 +283,7 @@ package lx_tb_points_pkg;
         tim_reg(point, TIX_WL) + tim_reg(point, TIX_WR) + tim_reg(point, TIX_CKE) +
         tim_reg(point, TIX_XP) + tim_reg(point, TIX_XSR) + tim_reg(point, TIX_FC) +
         tim_reg(point, TIX_MRW) + tim_reg(point, TIX_MRR);
-    lead  = (sequence_ck + 67) / 4;
+    lead = (sequence_ck + 67) / 4;
     power = 1;
     while (power * 2 <= refresh_interval(point, rate)) power *= 2;
     return (lead / power + 2 > 127) ? 127 : lead / power + 2;
