@@ -25,6 +25,7 @@ module lx_chan_model
     output logic        [NUM_PHASES-1:0]                   phy_rddata_valid,
     input  logic                                           phy_dram_reset_n,
     input  logic                                           clock_ack,
+    input  logic                                           trn_grant = 1'b0,
     input  logic                                           phy_dly_req,
     input  logic                                           phy_dly_we,
     input  logic        [ DLY_IDX_W-1:0]                   phy_dly_idx,
@@ -42,6 +43,8 @@ module lx_chan_model
   // ---------------------------------------------------------------------------
   // Types
   // ---------------------------------------------------------------------------
+  localparam int BURST16_PHASES = 8;
+
   typedef struct {
     int  ck;
     real ps;
@@ -61,22 +64,43 @@ module lx_chan_model
     real        need_ns;
   } trace_t;
 
+  // With trained set, each lane takes its own flip and shift, a shift of -1
+  // losing the lane. Fixed data is taken at the command, the rest at the
+  // snapshot.
+  typedef enum int {
+    SRC_ARRAY,
+    SRC_FIXED,
+    SRC_FIFO
+  } source_e;
+
   typedef struct {
-    int         snap_cycle;
-    int         first_phase;
-    int         phases;
+    int                      snap_cycle;
+    int                      first_phase;
+    int                      phases;
+    int                      bank;
+    int                      row;
+    int                      col;
+    source_e                 source;
+    logic [PHASE_DATA_W-1:0] fixed[BURST16_PHASES];
+    bit                      trained;
+    logic [1:0]              flip;
+    int                      shift[2];
+  } read_t;
+
+  typedef enum int {
+    SINK_ARRAY,
+    SINK_FIFO,
+    SINK_NONE
+  } sink_e;
+
+  typedef struct {
     int         bank;
     int         row;
     int         col;
-    bit         mrr;
-    logic [7:0] mr_value;
-  } read_t;
-
-  typedef struct {
-    int bank;
-    int row;
-    int col;
-    bit masked;
+    bit         masked;
+    sink_e      sink;
+    int         phase;
+    logic [1:0] flip;
   } write_phase_t;
 
   // Settling interval before or after a clock change, for the overhead figure
@@ -170,6 +194,8 @@ module lx_chan_model
       CMD_SRX:   return "SRX";
       CMD_PDE:   return "PDE";
       CMD_PDX:   return "PDX";
+      CMD_MPC:   return "MPC";
+      CMD_CBT:   return "CBT";
       default:   return $sformatf("code %0d", int'(cmd));
     endcase
   endfunction
@@ -189,6 +215,7 @@ module lx_chan_model
   bit  clock_known;
   int  clock_change_ck;
   int  need_ck         [NUM_TIM_REGS];
+  int  need_trn        [ NUM_TRN_TIM];
   int  need_ckelck;
   int  need_ckckeh;
 
@@ -221,6 +248,8 @@ module lx_chan_model
     for (int i = 0; i < NUM_TIM_REGS; i++)
     need_ck[i] = ns_to_ck(TIM_NS[i][point], TIM_NCK[i][point], tck_ps);
     need_ckelck = ns_to_ck(CKELCK_NS[point], CKELCK_NCK[point], tck_ps);
+    for (int i = 0; i < NUM_TRN_TIM; i++)
+    need_trn[i] = ns_to_ck(TRN_TIM_NS[i][point], TRN_TIM_NCK[i][point], tck_ps);
     need_ckckeh = ns_to_ck(CKCKEH_NS[point], CKCKEH_NCK[point], tck_ps);
   endfunction
 
@@ -231,6 +260,7 @@ module lx_chan_model
   write_phase_t                    write_phase       [int];
   read_t                           reads             [         $];
   logic         [PHASE_DATA_W-1:0] drive_data        [int];
+  logic         [             1:0] drive_lanes       [int];
   int                              dq_owner          [int];
   logic         [      CODE_W-1:0] dly_code          [   NUM_DLY];
 
@@ -279,6 +309,15 @@ module lx_chan_model
   bit                              ack_high;
   bit                              change_open;
 
+  // Engine commands and command-bus training
+  bit                              granted;
+  bit                              cbt_mode;
+  stamp_t                          mpc_stamp;
+  stamp_t                          osc_stamp;
+  stamp_t                          cbt_stamp;
+  stamp_t                          engine_rd_stamp;
+  stamp_t                          engine_wr_stamp;
+
   function automatic stamp_t never();
     stamp_t stamp;
     stamp.ck = -1;
@@ -316,6 +355,13 @@ module lx_chan_model
     change_stamp    = never();
     ack_stamp       = never();
     change_open     = 1'b0;
+    cbt_mode        = 1'b0;
+    mpc_stamp       = never();
+    osc_stamp       = never();
+    cbt_stamp       = never();
+    engine_rd_stamp = never();
+    engine_wr_stamp = never();
+    u_train.clear_state();
     rd_bl32         = 1'b0;
     wr_bl32         = 1'b0;
     ca_free_ck      = 0;
@@ -329,6 +375,7 @@ module lx_chan_model
     reads.delete();
     write_phase.delete();
     drive_data.delete();
+    drive_lanes.delete();
     dq_owner.delete();
   endfunction
 
@@ -692,7 +739,8 @@ module lx_chan_model
     end
   endfunction
 
-  function automatic void schedule_read(int p, bit bl32, bit mrr, logic [7:0] mr_value);
+  // Read of the array by default, timed by RL and PHY_RL of the running point
+  function automatic read_t read_entry(int p, bit bl32);
     read_t entry;
     int    data_cycle;
     int    rl;
@@ -703,14 +751,22 @@ module lx_chan_model
     entry.phases      = half_burst(bl32);
     entry.bank        = cur_bank;
     entry.row         = open_row[cur_bank];
-    entry.col         = mrr ? 0 : int'(phy_cmd_addr[p]);
-    entry.mrr         = mrr;
-    entry.mr_value    = mr_value;
-    reads.push_back(entry);
-    claim_dq(cur_ck + rl, half_burst(bl32), DQ_READ);
+    entry.col         = int'(phy_cmd_addr[p]);
+    entry.source      = SRC_ARRAY;
+    entry.trained     = 1'b0;
+    entry.flip        = 2'b00;
+    entry.shift       = '{0, 0};
+    for (int k = 0; k < BURST16_PHASES; k++) entry.fixed[k] = '0;
+    return entry;
   endfunction
 
-  function automatic void schedule_write(int p, bit bl32, bit masked);
+  function automatic void queue_read(read_t entry);
+    reads.push_back(entry);
+    claim_dq(cur_ck + need_ck[TIX_RL], entry.phases, DQ_READ);
+  endfunction
+
+  function automatic void schedule_write(int p, bit bl32, bit masked, sink_e sink,
+                                         logic [1:0] flip);
     int           phase_index;
     write_phase_t entry;
     int           wl;
@@ -721,6 +777,9 @@ module lx_chan_model
       entry.row    = open_row[cur_bank];
       entry.col    = int'(phy_cmd_addr[p]) + 2 * k;
       entry.masked = masked;
+      entry.sink   = sink;
+      entry.phase  = k;
+      entry.flip   = flip;
       if (write_phase.exists(phase_index + k))
         report($sformatf("%s: write data phase %0d already taken", cur_label(), phase_index + k));
       write_phase[phase_index+k] = entry;
@@ -779,7 +838,10 @@ module lx_chan_model
       op_next    = value[sp_op_bit];
       fsp_wr     = value[sp_wr_bit];
       if (op_next != fsp_op) switch_stamp = '{ck: cur_ck, ps: cur_ps};
-      fsp_op = op_next;
+      fsp_op   = op_next;
+      // Training is entered only by an MRW issued with the grant high, because
+      // firmware tests write the descriptor with any value.
+      cbt_mode = granted && ((value & CBT_SET_BITS) != '0);
     end else begin
       mr_set[fsp_wr][addr] = value;
     end
@@ -873,7 +935,7 @@ module lx_chan_model
   // ---------------------------------------------------------------------------
   // Power-state residency
   // ---------------------------------------------------------------------------
-  longint power_time[4];
+  longint power_time [4];
   int     power_enter[4];
 
   function automatic void clear_power_counts();
@@ -898,6 +960,159 @@ module lx_chan_model
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Training
+  // ---------------------------------------------------------------------------
+  lx_chan_train u_train ();
+
+  lx_tb_mpc_e       cur_mpc;
+  logic       [1:0] cur_ca_lanes;
+
+  function automatic int ca_length(lx_cmd_e cmd);
+    case (cmd)
+      CMD_MPC: return 4;
+      CMD_CBT: return 2;
+      default: return int'(cmd_ca_len(cmd));
+    endcase
+  endfunction
+
+  function automatic logic [PHASE_DATA_W-1:0] lane_bits(logic [1:0] lanes);
+    return {{8{lanes[1]}}, {8{lanes[0]}}, {8{lanes[1]}}, {8{lanes[0]}}};
+  endfunction
+
+  // Only the engine's own MPC and CBT may meet a code outside its eye
+  function automatic bit exempt();
+    return granted && (cur_cmd == CMD_MPC || cur_cmd == CMD_CBT);
+  endfunction
+
+  function automatic int eye_miss(int index);
+    return u_train.eye_miss(running_point, index, int'(dly_code[index]));
+  endfunction
+
+  function automatic void eye_error(int index);
+    string code;
+    string eye;
+    if (exempt()) return;
+    u_train.count_error(index);
+    code = $sformatf("%s code 0x%02h of lane %0d", u_train.kind_name(index), dly_code[index],
+                     index / 4);
+    eye = u_train.eye_text(running_point, index);
+    report($sformatf("%s: %s outside its %s", cur_label(), code, eye));
+  endfunction
+
+  // Lanes whose code of one kind lies outside its eye, each reported
+  function automatic logic [1:0] lanes_outside(int kind);
+    logic [1:0] lanes;
+    lanes = 2'b00;
+    if (!u_train.eyes_on) return lanes;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (eye_miss(4 * lane + kind) == 0) continue;
+      lanes[lane] = 1'b1;
+      eye_error(4 * lane + kind);
+    end
+    return lanes;
+  endfunction
+
+  function automatic read_t eye_read(read_t entry);
+    int miss;
+    entry.trained = u_train.eyes_on;
+    if (!entry.trained) return entry;
+    entry.flip = lanes_outside(DLY_RDQ);
+    for (int lane = 0; lane < 2; lane++) begin
+      miss              = eye_miss(4 * lane + DLY_RGATE);
+      entry.shift[lane] = u_train.gate_shift(miss);
+      if (miss != 0) eye_error(4 * lane + DLY_RGATE);
+    end
+    return entry;
+  endfunction
+
+  function automatic void check_window(int p);
+    bit engine;
+    bit training;
+    bit clear;
+    engine = (cur_cmd == CMD_MPC) || (cur_cmd == CMD_CBT);
+    training = (cur_cmd == CMD_CBT) || (cur_cmd == CMD_MRW && phy_cmd_mr_addr[p] == sp_addr);
+    clear    = phy_cmd_bank[p] == '0 && !phy_cmd_bl32[p] && !phy_cmd_masked[p] &&
+        phy_cmd_mr_addr[p] == '0;
+    need_state(granted || !engine, "engine command while the grant is low");
+    need_state(!granted || engine || cur_cmd == CMD_MRW || cur_cmd == CMD_MRR,
+               "only MRW, MRR, MPC and CBT while the grant is high");
+    need_state(!cbt_mode || training,
+               "only CBT and MRW of the descriptor register in command-bus training");
+    need_state(cbt_mode || cur_cmd != CMD_CBT, "CBT outside command-bus training");
+    if (cur_cmd == CMD_MPC) begin
+      need_state(cur_mpc != MPC_FN_NONE, $sformatf(
+                 "operand 0x%02h selects no function", phy_cmd_mr_data[p]));
+      need_state(clear && phy_cmd_addr[p] == '0, "fields other than the operand are not zero");
+    end
+    if (cur_cmd == CMD_CBT)
+      need_state(clear && phy_cmd_addr[p][ROW_MAX_W-1:6] == '0 && phy_cmd_mr_data[p] == '0,
+                 "fields other than the pattern are not zero");
+  endfunction
+
+  // Gaps that the engine's commands impose on later commands
+  function automatic void check_engine_gaps();
+    bit data;
+    data = (cur_cmd == CMD_RD) || (cur_cmd == CMD_WR) || (cur_cmd == CMD_MRR) ||
+        (cur_mpc == MPC_FN_RDC) || (cur_mpc == MPC_FN_WFF) || (cur_mpc == MPC_FN_RFF);
+    if (!data) need("T_MPC", "MPC", mpc_stamp, need_trn[TRN_TIX_MPC]);
+    else if (cur_cmd == CMD_MPC)
+      need("T_MPC", "MPC oscillator start", osc_stamp, need_trn[TRN_TIX_MPC]);
+    if (cur_cmd == CMD_CBT || cur_cmd == CMD_MRW)
+      need("T_CBT", "CBT", cbt_stamp, need_trn[TRN_TIX_CBT]);
+    if (cur_cmd != CMD_MRR) return;
+    need("T_OSC", "MPC oscillator start", osc_stamp, need_trn[TRN_TIX_OSC]);
+    need("tCCD", "MPC or CBT read", engine_rd_stamp, need_ck[TIX_CCD]);
+    need("WL + BL/2 + tWTR", "MPC write FIFO", engine_wr_stamp,
+         need_ck[TIX_WL] + 8 + need_ck[TIX_WTR]);
+  endfunction
+
+  // An engine burst counts as a BL16 RD or WR, and an MRR as a BL16 RD
+  function automatic void engine_burst(bit write);
+    int rl;
+    int wl;
+    int turn;
+    rl   = need_ck[TIX_RL];
+    wl   = need_ck[TIX_WL];
+    turn = rl + need_ck[TIX_RTW] - wl;
+    need("tCCD", "RD", rd_stamp, need_ck[TIX_CCD] * (rd_bl32 ? 2 : 1));
+    need("tCCD", "MRR", mrr_stamp, need_ck[TIX_CCD]);
+    if (write) begin
+      need("RL + BL/2 + tRTW - WL", "RD", rd_stamp, turn + half_burst(rd_bl32));
+      need("RL + BL/2 + tRTW - WL", "MRR", mrr_stamp, turn + 8);
+      need("tCCD", "WR", wr_stamp, need_ck[TIX_CCD] * (wr_bl32 ? 2 : 1));
+      wr_stamp        = '{ck: cur_ck, ps: cur_ps};
+      wr_bl32         = 1'b0;
+      engine_wr_stamp = wr_stamp;
+    end else begin
+      need("WL + BL/2 + tWTR", "WR", wr_stamp, wl + half_burst(wr_bl32) + need_ck[TIX_WTR]);
+      rd_stamp        = '{ck: cur_ck, ps: cur_ps};
+      rd_bl32         = 1'b0;
+      engine_rd_stamp = rd_stamp;
+    end
+  endfunction
+
+  // Read DQ calibration data from the pattern registers of the write set
+  function automatic logic [PHASE_DATA_W-1:0] rdc_phase(int k);
+    logic [15:0]      levels;
+    logic [ 1:0][7:0] invert;
+    levels = {mr_set[fsp_wr][RDC_PAT_ADDR[1]], mr_set[fsp_wr][RDC_PAT_ADDR[0]]};
+    invert = {mr_set[fsp_wr][RDC_INV_ADDR[1]], mr_set[fsp_wr][RDC_INV_ADDR[0]]};
+    return u_train.rdc_phase(k, levels, invert);
+  endfunction
+
+  // First phase of an MRR. The count registers hold the oscillator's counts,
+  // one byte per lane, once it has been started.
+  function automatic logic [PHASE_DATA_W-1:0] mr_word(logic [7:0] addr);
+    logic [15:0] count[2];
+    if (u_train.osc_started && (addr == OSC_LSB_ADDR || addr == OSC_MSB_ADDR)) begin
+      for (int lane = 0; lane < 2; lane++) count[lane] = u_train.osc_count(lane);
+      if (addr == OSC_LSB_ADDR) return {16'h0, count[1][7:0], count[0][7:0]};
+      return {16'h0, count[1][15:8], count[0][15:8]};
+    end
+    return {24'h0, (addr == sp_addr) ? desc_value : mr_set[fsp_wr][addr]};
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Command decode
   // ---------------------------------------------------------------------------
   function automatic void do_command(int p);
@@ -906,6 +1121,8 @@ module lx_chan_model
     bit      bl32;
     bit      masked;
     trace_t  entry;
+    read_t   read;
+    bit      misdecoded;
 
     cmd         = lx_cmd_e'(phy_cmd[p]);
     cur_cmd     = cmd;
@@ -916,10 +1133,7 @@ module lx_chan_model
     addr        = int'(phy_cmd_addr[p]);
     bl32        = phy_cmd_bl32[p];
     masked      = (cmd == CMD_WR) && phy_cmd_masked[p];
-    if (int'(cmd) > int'(CMD_PDX)) begin
-      report($sformatf("unknown command code %0d at CK %0d", int'(cmd), cur_ck));
-      return;
-    end
+    cur_mpc     = (cmd == CMD_MPC) ? u_train.mpc_function(phy_cmd_mr_data[p]) : MPC_FN_NONE;
     cmd_count[cmd]++;
     if (verbose) $display("%0t %s: %s addr 0x%04h", $realtime, NAME, cur_label(), addr);
 
@@ -936,13 +1150,24 @@ module lx_chan_model
     if (cur_ck < ca_free_ck)
       report($sformatf("%s: CA bus busy until CK %0d", cur_label(), ca_free_ck));
     if (last_cmd_stamp.ck >= 0 && earliest_ck < ca_free_ck) earliest_ck = ca_free_ck;
-    ca_free_ck = cur_ck + int'(cmd_ca_len(cmd));
+    ca_free_ck = cur_ck + ca_length(cmd);
 
     check_power();
     check_common();
+    check_window(p);
+    check_engine_gaps();
+
+    // CKE commands do not use the CA bus. A CBT keeps its CA pattern per lane
+    // in its echo, and any other command is lost.
+    cur_ca_lanes = (cmd == CMD_PDE || cmd == CMD_PDX) ? 2'b00 : lanes_outside(DLY_CA);
+    misdecoded   = (cmd != CMD_CBT) && (cur_ca_lanes != 2'b00);
+    if (misdecoded) begin
+      if (cmd == CMD_WR) schedule_write(p, bl32 && !masked, masked, SINK_NONE, 2'b00);
+      if (cur_mpc == MPC_FN_WFF) schedule_write(p, 1'b0, 1'b0, SINK_NONE, 2'b00);
+    end
 
     // Command rules and effects
-    case (cmd)
+    case (misdecoded ? CMD_NOP : cmd)
       CMD_ACT: begin
         need_state(!bank_open[cur_bank], "bank is already open");
         need_state(addr < (1 << ROW_W), $sformatf("row 0x%04h out of range", addr));
@@ -976,7 +1201,7 @@ module lx_chan_model
       CMD_RD: begin
         check_column(addr, bl32, 1'b0);
         check_set_point();
-        if (bank_open[cur_bank]) schedule_read(p, bl32, 1'b0, 8'h00);
+        if (bank_open[cur_bank]) queue_read(eye_read(read_entry(p, bl32)));
         rd_stamp                = '{ck: cur_ck, ps: cur_ps};
         rd_bl32                 = bl32;
         rd_bank_stamp[cur_bank] = rd_stamp;
@@ -986,7 +1211,8 @@ module lx_chan_model
       CMD_WR: begin
         check_column(addr, bl32, masked);
         check_set_point();
-        if (bank_open[cur_bank]) schedule_write(p, bl32 && !masked, masked);
+        if (bank_open[cur_bank])
+          schedule_write(p, bl32 && !masked, masked, SINK_ARRAY, lanes_outside(DLY_WDQ));
         wr_stamp                = '{ck: cur_ck, ps: cur_ps};
         wr_bl32                 = bl32;
         wr_bank_stamp[cur_bank] = wr_stamp;
@@ -1048,11 +1274,52 @@ module lx_chan_model
           write_mode_register(phy_cmd_mr_addr[p], phy_cmd_mr_data[p]);
           mrw_stamp = '{ck: cur_ck, ps: cur_ps};
         end else begin
-          schedule_read(
-              p, 1'b0, 1'b1,
-              (phy_cmd_mr_addr[p] == sp_addr) ? desc_value : mr_set[fsp_wr][phy_cmd_mr_addr[p]]);
+          read          = read_entry(p, 1'b0);
+          read.source   = SRC_FIXED;
+          read.fixed[0] = mr_word(phy_cmd_mr_addr[p]);
+          queue_read(eye_read(read));
           mrr_stamp = '{ck: cur_ck, ps: cur_ps};
         end
+      end
+
+      CMD_MPC: begin
+        need_state(all_closed(), "a bank is open");
+        case (cur_mpc)
+          MPC_FN_RDC, MPC_FN_RFF: begin
+            engine_burst(1'b0);
+            read = read_entry(p, 1'b0);
+            if (cur_mpc == MPC_FN_RFF) begin
+              read.source = SRC_FIFO;
+            end else begin
+              read.source = SRC_FIXED;
+              for (int k = 0; k < BURST16_PHASES; k++) read.fixed[k] = rdc_phase(k);
+            end
+            queue_read(eye_read(read));
+          end
+          MPC_FN_WFF: begin
+            engine_burst(1'b1);
+            schedule_write(p, 1'b0, 1'b0, SINK_FIFO, lanes_outside(DLY_WDQ));
+          end
+          MPC_FN_OSC: begin
+            osc_stamp = '{ck: cur_ck, ps: cur_ps};
+            u_train.osc_start(running_point, cur_ps + real'(need_trn[TRN_TIX_OSC]) * tck_ps);
+          end
+          default: ;
+        endcase
+        mpc_stamp = '{ck: cur_ck, ps: cur_ps};
+      end
+
+      CMD_CBT: begin
+        engine_burst(1'b0);
+        if (cbt_mode) begin
+          read         = read_entry(p, 1'b0);
+          read.source  = SRC_FIXED;
+          read.trained = u_train.eyes_on;
+          for (int k = 0; k < BURST16_PHASES; k++)
+          read.fixed[k] = u_train.echo_phase(k, phy_cmd_addr[p][5:0], cur_ca_lanes);
+          queue_read(read);
+        end
+        cbt_stamp = '{ck: cur_ck, ps: cur_ps};
       end
 
       CMD_SRE: begin
@@ -1148,12 +1415,15 @@ module lx_chan_model
                cycle,
                ph
                ));
+      if (entry.sink == SINK_FIFO)
+        u_train.fifo_put(entry.phase, phy_wrdata[ph] ^ lane_bits(entry.flip));
+      if (entry.sink != SINK_ARRAY) continue;
       for (int beat = 0; beat < 2; beat++) begin
         key  = word_key(entry.bank, entry.row, entry.col + beat);
         word = memory.exists(key) ? memory[key] : 16'h0000;
         for (int lane = 0; lane < 2; lane++) begin
           if (entry.masked && phy_wrdata_mask[ph][2*beat+lane]) continue;
-          word[8*lane+:8] = phy_wrdata[ph][16*beat+8*lane+:8];
+          word[8*lane+:8] = phy_wrdata[ph][16*beat+8*lane+:8] ^ {8{entry.flip[lane]}};
         end
         memory[key] = word;
       end
@@ -1165,7 +1435,33 @@ module lx_chan_model
   // ---------------------------------------------------------------------------
   function automatic void place_phase(int index, logic [PHASE_DATA_W-1:0] data);
     while (drive_data.exists(index)) index++;
-    drive_data[index] = data;
+    drive_data[index]  = data;
+    drive_lanes[index] = 2'b11;
+  endfunction
+
+  // One lane of a phase, merged into a phase that holds only the other lane
+  function automatic void place_lane(int index, int lane, logic [PHASE_DATA_W-1:0] data);
+    logic [PHASE_DATA_W-1:0] mask;
+    while (drive_lanes.exists(index) && drive_lanes[index][lane]) index++;
+    if (!drive_lanes.exists(index)) begin
+      drive_lanes[index] = 2'b00;
+      drive_data[index]  = '0;
+    end
+    mask                     = lane_bits(2'b01 << lane);
+    drive_lanes[index][lane] = 1'b1;
+    drive_data[index]        = (drive_data[index] & ~mask) | (data & mask);
+  endfunction
+
+  function automatic logic [PHASE_DATA_W-1:0] burst_word(read_t entry, int k);
+    case (entry.source)
+      SRC_FIXED: return entry.fixed[k];
+      SRC_FIFO: return u_train.fifo_get(k);
+      default:
+      return {
+        peek_word(entry.bank, entry.row, entry.col + 2 * k + 1),
+        peek_word(entry.bank, entry.row, entry.col + 2 * k)
+      };
+    endcase
   endfunction
 
   // Data is taken after the writes that reach the array before it
@@ -1187,13 +1483,15 @@ module lx_chan_model
         shift = int'(late_cycles) * NUM_PHASES;
       end
       for (int k = 0; k < entry.phases; k++) begin
-        if (entry.mrr) data = (k == 0) ? {24'h0, entry.mr_value} : '0;
-        else
-          data = {
-            peek_word(entry.bank, entry.row, entry.col + 2 * k + 1),
-            peek_word(entry.bank, entry.row, entry.col + 2 * k)
-          };
-        place_phase(entry.first_phase + shift + k, data ^ flip);
+        data = burst_word(entry, k);
+        if (!entry.trained) begin
+          place_phase(entry.first_phase + shift + k, data ^ flip);
+          continue;
+        end
+        for (int lane = 0; lane < 2; lane++)
+        if (entry.shift[lane] >= 0)
+          place_lane(entry.first_phase + shift + entry.shift[lane] + k, lane, data ^ lane_bits(
+                     entry.flip));
       end
     end
   endfunction
@@ -1208,6 +1506,7 @@ module lx_chan_model
         phy_rddata[ph]       <= drive_data[index];
         phy_rddata_valid[ph] <= 1'b1;
         drive_data.delete(index);
+        drive_lanes.delete(index);
       end else begin
         phy_rddata[ph]       <= '0;
         phy_rddata_valid[ph] <= 1'b0;
@@ -1327,10 +1626,13 @@ module lx_chan_model
     dly_rst_prev      = 1'b0;
     dly_withdrawn     = 0;
     last_cmd_stamp    = never();
+    granted           = 1'b0;
+    cur_mpc           = MPC_FN_NONE;
     for (int i = 0; i < CODE_COUNT; i++) cmd_count[i] = 0;
     clear_power_counts();
     for (int i = 0; i < NUM_DLY; i++) dly_code[i] = '0;
     for (int i = 0; i < NUM_TIM_REGS; i++) need_ck[i] = TIM_NCK[i][0];
+    for (int i = 0; i < NUM_TRN_TIM; i++) need_trn[i] = TRN_TIM_NCK[i][0];
     clear_channel();
   end
 
@@ -1365,6 +1667,7 @@ module lx_chan_model
     sample_clock_ack();
 
     if (was_powered) begin
+      granted = (trn_grant === 1'b1);
       for (int p = 0; p < NUM_PHASES; p++) if (phy_cmd[p] != 4'(CMD_NOP)) do_command(p);
       take_write_data();
       snapshot_reads();
