@@ -16,13 +16,20 @@ with ``%Error:`` and counts it on its ``error_count`` output. A test must read
 the counts at the end and fail when any is non-zero. ``$error`` is not used
 because Verilator stops at the first one.
 
+The channel model's training features, for the training engine, sit in
+``lx_chan_train``, which the channel model instantiates as ``u_train``. Its
+functions are called as ``u_chan.u_train.<function>``. With its eyes off, the
+default, the channel model behaves as it did before the engine existed.
+
 1. Channel model
 ================
 
 ``lx_chan_model`` stands for the PHY and one LPDDR4X x16 channel of eight banks.
 It decodes the four command slots of every cycle, checks each command, stores
 write data, returns read and MRR data, holds the mode registers of both set
-points and the eight PHY delay codes, and tracks refresh debt.
+points and the eight PHY delay codes, and tracks refresh debt. It also runs
+the training engine's MPC and CBT commands, the DQS oscillator and a data eye
+per delay code that drifts over time (sections 1.11 to 1.13).
 
 1.1 Ports
 ---------
@@ -42,6 +49,9 @@ connects by name. The ports are listed below.
    ``phy_rddata*``         out  Read data and valid
    ``phy_dram_reset_n``    in   DRAM reset pin
    ``clock_ack``           in   Clock-controller acknowledge (``clkc_ack_i``)
+   ``trn_grant``           in   Window grant (``trn_grant_o``). The commands of a
+                                cycle sampled with it high are the engine's. Low
+                                when left unconnected
    ``phy_dly_*``           \-   Delay-code port, PHY side
    ``error_count``         out  Violations seen so far
    ``refresh_debt``        out  Refresh debt in per-bank units
@@ -173,8 +183,9 @@ or at the first sample after ``rst_n`` was low, is therefore dropped without a
 violation, and the model prints a note and counts it in ``dly_withdrawn``. No
 request is taken while ``rst_n`` is low.
 
-Read data, MRR data included, is inverted whenever the eight loaded codes differ
-from the running point's codes.
+With the eyes off, read data, MRR data and every engine burst included, is
+inverted whenever the eight loaded codes differ from the running point's
+codes. With the eyes on, the rules of section 1.11 apply instead.
 
 1.7 Refresh debt
 ----------------
@@ -261,6 +272,174 @@ functions are listed below.
    ``set_print_limit(n)``                Errors printed before counting silently (50)
    ``set_verbose(1)``                    Print every command and clock change
    ====================================  ==============================================
+
+1.11 Eyes and drift
+-------------------
+
+Each delay-code index of each point has an eye, a centre and a half-width in
+codes. A loaded code c is inside when centre + drift - half-width <= c <=
+centre + drift + half-width, with the eye of the running point. The eyes are
+judged once per command, with the codes loaded at the command. They are
+switched on with ``set_eyes(1)``.
+
+The default eyes are listed below as centre and half-width. Each lies inside
+codes 8 to 247, so 8 codes of drift stay in the code range, and the team's
+initial CA and read DQ codes (section 2.2) lie inside their eyes, because the
+entry to command-bus training and the read gate sweep run on them.
+``set_eye(point, index, centre, half_width)`` changes one.
+
+.. table:: Default eyes
+
+   =====  =======  =======  =======  =======  =======  =======  =======  =======
+   Point  0 CA     1 WDQ    2 RDQ    3 Gate   4 CA     5 WDQ    6 RDQ    7 Gate
+   =====  =======  =======  =======  =======  =======  =======  =======  =======
+   0      27, 8    34, 6    30, 6    43, 5    41, 8    44, 6    58, 6    55, 5
+   1      91, 10   98, 8    94, 8    107, 7   105, 10  108, 8   122, 8   119, 7
+   2      155, 12  162, 10  158, 10  171, 9   169, 12  172, 10  186, 10  183, 9
+   3      219, 14  226, 12  222, 12  235, 11  233, 14  233, 12  235, 12  236, 11
+   =====  =======  =======  =======  =======  =======  =======  =======  =======
+
+The drift is a number of codes that follows a profile over simulated time. It
+is the same at every point, so a long stay at one point leaves the eyes of
+the others moved by the drift of that time. It moves the write DQ, read DQ
+and read gate eyes by the drift times a scale per kind (1 by default), and
+never the CA eyes. A profile is a list of segments, each a length in ns and a
+rate in codes per us, a rate of zero holding the drift. After the last
+segment the drift holds, or the list starts again with repeat set. The
+largest drift of the model is a triangle from 0 up to +8 codes, down to -8
+and back to 0 at 0.005 codes per us, a period of 6.4 ms, repeated.
+
+A code outside its eye corrupts what its kind carries, as listed below.
+
+.. table:: Effect of a code outside its eye
+
+   ==========  ==================================================================
+   Kind        Effect
+   ==========  ==================================================================
+   CA          A command with the CA code of either lane outside is misdecoded
+               and has no effect. The write data of a misdecoded WR or write
+               FIFO is taken and dropped. A CBT is still decoded, and each lane
+               echoes its pattern inverted when its own CA code is outside. PDE
+               and PDX drive CKE and are not judged
+   Write DQ    The lane's bytes are stored inverted, in the array or the FIFO
+   Read DQ     The lane's bytes are returned inverted
+   Read gate   Below the eye the lane's data is lost. n codes above it, the
+               lane arrives first + (n - 1) / step phases late, with first 1
+               and step 4 by default. In a phase that holds only the other
+               lane's data the lane reads zero, and with both lanes lost no
+               phase is valid
+   ==========  ==================================================================
+
+The read DQ and gate codes act on RD, MRR, read DQ calibration and read FIFO.
+A CBT echo is not gated, because the DRAM drives it without a strobe.
+
+Every transfer that meets a code outside its eye is reported as a violation
+naming the command, the kind, the lane, the code and the eye, and is counted
+in ``error_count`` and per kind in ``eye_error_count(kind)``. Only the
+engine's own MPC and CBT, sampled with ``trn_grant`` high, meet such a code
+with no report. The engine's MRW and MRR are judged like the controller's.
+
+The functions of ``lx_chan_train`` are listed below. Settings take effect at
+once.
+
+.. table:: Training functions
+
+   ======================================  ==================================================
+   Function                                Purpose
+   ======================================  ==================================================
+   ``set_eyes(on)``                        Eyes on or off
+   ``set_eye(point, index, centre, hw)``   One eye, hw its half-width
+   ``drift_clear(value)``                  Start a new profile now, at value (0 by default)
+   ``drift_segment(length_ns, rate)``      Append a segment, rate in codes per us
+   ``drift_repeat(on)``                    Repeat the segments after the last
+   ``drift_largest()``                     Load the largest drift of the model
+   ``set_drift_scale(kind, scale)``        Drift factor of write DQ, read DQ or read gate
+   ``drift_at(ps)``, ``drift_now()``       Drift at a time or now
+   ``centre_now(point, index)``            Centre of an eye with the drift of now
+   ``set_gate_late(first, step)``          Phases late of a gate code above its eye
+   ``set_osc(point, lane, base, slope)``   Oscillator count at zero drift, and counts
+                                           per code of write drift
+   ``eye_error_count(kind)``,              Transfers met by a code outside its eye, of
+   ``clear_eye_errors()``                  one kind or all with -1, and their restart
+   ======================================  ==================================================
+
+1.12 Training commands
+----------------------
+
+MPC and CBT are decoded as the interface specification gives them in section
+10.8, with the DRAM's encodings of section 2.3. The MPC functions are listed
+below.
+
+.. table:: MPC functions of the model
+
+   =========================  =======  =====================================================
+   Function                   Operand  Effect
+   =========================  =======  =====================================================
+   Read DQ calibration        0x43     BL16 burst as a RD. Beat b of lane l is 0xFF when
+                                       bit b of MR40:MR32 is set and 0x00 otherwise, XOR
+                                       MR15 for lane 0 or MR20 for lane 1, from the set
+                                       named by the write select
+   Write FIFO                 0x47     BL16 write data as a WR, stored as the FIFO's one
+                                       entry
+   Read FIFO                  0x41     BL16 burst as a RD of the FIFO's entry
+   Oscillator start           0x4B     Starts the DQS oscillator (section 1.13)
+   =========================  =======  =====================================================
+
+Command-bus training is entered by an MRW of the descriptor register, sampled
+with ``trn_grant`` high, whose value has a bit of ``CBT_SET_BITS`` (0x01)
+set, and left by any other MRW of the descriptor register. Only the engine
+enters it, because firmware tests write the descriptor with any value. A CBT
+in training is answered like an MRR. Its first phase holds the pattern in
+bits [5:0] of each lane's byte, and every other bit of the burst is high. A
+reset of the DRAM ends training and clears the FIFO and the oscillator.
+
+The checks added for the engine's commands are listed below. Each is a
+violation like those of section 1.3.
+
+.. table:: Checks of the training commands
+
+   ====================  ================================================================
+   Check                 Rule
+   ====================  ================================================================
+   Grant                 No MPC or CBT with ``trn_grant`` low, and nothing but MRW, MRR,
+                         MPC and CBT with it high
+   Training              In training only CBT and MRW of the descriptor register, and CBT
+                         only in training
+   Fields                An MPC operand that selects a function, every other MPC field
+                         zero, and every CBT field but pattern bits [5:0] zero
+   Bank state            MPC and CBT with every bank closed
+   Timing                The rules of the interface specification, section 10.8, with
+                         T_MPC, T_CBT and T_OSC converted like every other rule. Read DQ
+                         calibration, read FIFO and CBT count as a BL16 RD and write FIFO
+                         as a BL16 WR in every data-bus and turnaround rule, against every
+                         command. An MRR counts as a BL16 RD against them
+   ====================  ================================================================
+
+1.13 DQS oscillator
+-------------------
+
+An MPC oscillator start runs the oscillator for T_OSC, and a start while it
+runs starts it again. From the first start after a DRAM reset, an MRR of
+``OSC_LSB_ADDR`` (18) or ``OSC_MSB_ADDR`` (19) returns the low or the high
+byte of each lane's count in that lane's byte of the first beat. Before it,
+both read as mode registers.
+
+The count of lane l is base + slope x write drift, rounded and limited to 0 to
+65535, where the write drift is the drift at the end of the run times the
+write DQ scale. The bases of the point that ran at the start are listed
+below, and the slope is -16 counts per code at every point, so an engine
+gain of 1/16 (``GAIN`` -1 with ``SHIFT`` 4) turns a count back into codes.
+
+.. table:: Oscillator counts at zero drift
+
+   =====  ======  ======
+   Point  Lane 0  Lane 1
+   =====  ======  ======
+   0      1200    1232
+   1      1000    1024
+   2      800     816
+   3      600     608
+   =====  ======  ======
 
 2. Operating point tables
 =========================
@@ -356,6 +535,42 @@ listed below.
    Switch    23       0x80      0x40      0x20      0x10
    ========  =======  ========  ========  ========  ========
 
+2.3 Training
+------------
+
+The DRAM's own encodings for training are listed below. Firmware loads them
+into the engine's ``MPC`` and ``MODE`` registers and the DRAM's pattern
+registers.
+
+.. table:: Training encodings
+
+   ==================  =====================================================
+   Name                Value
+   ==================  =====================================================
+   ``MPC_OP_RDC``      0x43, read DQ calibration
+   ``MPC_OP_WFF``      0x47, write FIFO
+   ``MPC_OP_RFF``      0x41, read FIFO
+   ``MPC_OP_OSC``      0x4B, oscillator start
+   ``OSC_LSB_ADDR``    18, low byte of the oscillator count
+   ``OSC_MSB_ADDR``    19, high byte of the oscillator count
+   ``CBT_SET_BITS``    0x01, command-bus training bit of the descriptor
+   ``RDC_PAT_ADDR``    32 and 40, calibration levels of beats 0 to 7 and 8 to 15
+   ``RDC_INV_ADDR``    15 and 20, inversion masks of lanes 0 and 1
+   ==================  =====================================================
+
+The engine's timings beyond the controller's follow the rule of section 2.1
+and are listed below. ``trn_tim_reg`` returns their register values.
+
+.. table:: Engine timings
+
+   ======  =====  ====  ==========  ==========  =========  =========
+   Timing  ns     nCK   3200 MT/s   1600 MT/s   800 MT/s   400 MT/s
+   ======  =====  ====  ==========  ==========  =========  =========
+   T_MPC   10     8     16          8           8          8
+   T_CBT   5      8     8           8           8          8
+   T_OSC   0      512   512         512         512        512
+   ======  =====  ====  ==========  ==========  =========  =========
+
 3. PMIC model
 =============
 
@@ -431,11 +646,17 @@ The models leave out the behaviour below.
 * Memory contents survive a DRAM reset and refresh is not needed to keep them.
 * Every mode-register address has one copy per set point, and MRR reads the set
   named by the write select.
-* Only read data is corrupted by wrong delay codes. Write data is stored as
-  received.
+* With the eyes off, only read data is corrupted by wrong delay codes, and
+  write data is stored as received. With them on, an eye is judged once per
+  command and not per beat, and its edges are sharp.
 * Commands are timed at the pins. The PHY command delay shows only in the
   write-data lead and in T_CKELCK.
-* The CA encoding, ODT, ZQ calibration and training are not modelled, and no
-  rule outside the command timing and clock-change rules is checked.
+* The CA encoding, ODT, ZQ calibration, write levelling and VREF are not
+  modelled, and no rule outside the command timing, clock-change and training
+  rules is checked. The FIFO holds one entry, and the DQS oscillator has no
+  stop command.
+* MRR is not checked against the controller's RD and WR by the turnaround
+  rules, only against the engine's bursts, because the bank rules around an
+  MRR always give a larger gap.
 * CK are counted in 32 bits, which covers about 1.3 s of simulated time at
   3200 MT/s.
