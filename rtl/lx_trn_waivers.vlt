@@ -10,15 +10,16 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lx_trn_pkg.sv"
 // inputs are unread and their outputs undriven. Each line goes with its body.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_mux.sv"
 lint_off -rule UNDRIVEN -file "*rtl/lx_trn_mux.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_seq.sv"
-lint_off -rule UNDRIVEN -file "*rtl/lx_trn_seq.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_op.sv"
 lint_off -rule UNDRIVEN -file "*rtl/lx_trn_op.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_eval.sv"
 lint_off -rule UNDRIVEN -file "*rtl/lx_trn_eval.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_regs.sv"
-lint_off -rule UNDRIVEN -file "*rtl/lx_trn_regs.sv"
 
 // With the shells empty, no interface signal is driven or read. These lines go
 // once every unit that uses the interface has its body.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_*_if.sv"
+
+// The sequencer reads the answers of the operation unit and the evaluator,
+// whose shells do not drive them yet. These lines go with those bodies.
+lint_off -rule UNDRIVEN -file "*rtl/lx_trn_op_if.sv"
+lint_off -rule UNDRIVEN -file "*rtl/lx_trn_eval_if.sv"
