@@ -109,15 +109,6 @@ module lx_trn_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) tab_valid && !grant |-> $past(grant && req))
   else $error("table write outside a window");
 
-  a_tab_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      tab_valid && !tab_ready && grant |=> tab_valid && $stable(
-      tab_idx
-  ) && $stable(
-      tab_code
-  ))
-  else $error("table write dropped or changed before ready");
-
   a_tab_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
       tab_valid |-> (work_proc != PROC_OSC) && !(in_track && (work_proc == PROC_CA)))

@@ -485,6 +485,7 @@ module tb_trn_seq;
       if (!grant_q) fail($sformatf("%s started without the grant", cur_op.kind.name()));
       if (cur_op.point != int'(point)) fail("operation on another point than the active one");
       if (cur_op.kind == OP_CODE_RD) window_reads++;
+      if ((cur_op.kind == OP_RDC) && (cur_op.mask[0] != cur_op.mask[1])) partial_masks++;
       op_begin(cur_op);
       op_busy = 1'b1;
       op_cut  = 1'b0;
@@ -1117,13 +1118,22 @@ module tb_trn_seq;
     drift[K_WDQ]  = 6;
     track_pass("tracking pass 2", 1'b0);
 
+    // Tracking at the low end of the gate range, where lane 0 skips the
+    // codes below FIRST
+    trn_cfg.sweep[K_GATE].first = 8'(table_code[point][0*4+K_GATE] - 2);
+    drift[K_GATE]               = 3;
+    partial_masks               = 0;
+    track_pass("tracking at the end of the range", 1'b0);
+    check(partial_masks > 0, "end of the range: a lane left out of some codes");
+    trn_cfg.sweep[K_GATE].first = 8'd0;
+
     // Steps cut by revokes are done again in later windows
-    revoke_pct    = 50;
-    revoke_min    = 20;
-    revoke_max    = 200;
-    drift[K_GATE] = 4;
-    drift[K_RDQ]  = -2;
-    drift[K_WDQ]  = 4;
+    revoke_pct                  = 50;
+    revoke_min                  = 20;
+    revoke_max                  = 200;
+    drift[K_GATE]               = 4;
+    drift[K_RDQ]                = -2;
+    drift[K_WDQ]                = 4;
     track_pass("tracking pass with revokes", 1'b0);
 
     // A post-change window cut by a revoke leaves the rest of the pass to
@@ -1182,20 +1192,29 @@ module tb_trn_seq;
     end
     full_run("run of point 1");
     wait_idle(1000);
+
+    // Drift while at point 1 gives it a snapshot other than zero
+    trn_cfg.track_en = 1'b1;
+    drift[K_GATE]    = 5;
+    drift[K_RDQ]     = 1;
+    drift[K_WDQ]     = 1;
+    track_pass("stay at point 1", 1'b0);
+    trn_cfg.track_en = 1'b0;
+    wait_idle(2000);
+    check(dut_sum(0, SUM_RGATE) != 0, "gate sum moved at point 1");
     point_change(0);
-    reload();
     full_run("run of point 0");
     wait_idle(1000);
     trn_cfg.track_en = 1'b1;
     for (int i = 1; i <= 4; i++) begin
-      drift[K_GATE] = 3 * i;
-      drift[K_RDQ]  = i;
-      drift[K_WDQ]  = 2 * i;
+      drift[K_GATE] = 5 + 3 * i;
+      drift[K_RDQ]  = 1 + i;
+      drift[K_WDQ]  = 1 + 2 * i;
       track_pass($sformatf("stay at point 0, pass %0d", i), 1'b0);
     end
     wait_idle(2000);
-    check(dut_sum(0, SUM_RGATE) > int'(trn_cfg.span), $sformatf(
-          "running sum of the gate grew past the span, to %0d", dut_sum(0, SUM_RGATE)));
+    check(dut_sum(0, SUM_RGATE) - snap_model[1][0][SUM_RGATE] > int'(trn_cfg.span), $sformatf(
+          "gate sum moved past the span since point 1, to %0d", dut_sum(0, SUM_RGATE)));
 
     // The narrow sweep alone would miss the gate eye of point 1
     for (int i = 0; i < NUM_DLY; i++) others[i] = table_code[1][i];
