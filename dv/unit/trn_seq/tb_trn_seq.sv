@@ -237,9 +237,10 @@ module tb_trn_seq;
   bit                                    op_judge;
   int                                    op_tail;
   op_fields_t                            cur_op;
-  int                                    mrw_log      [$];
-  int                                    mr_list_seen [$];
+  int                                    mrw_log       [$];
+  int                                    mr_list_seen  [$];
   int                                    ops_started;
+  int                                    partial_masks;
   int                                    rdmiss_sent;
 
   // Evaluator state
