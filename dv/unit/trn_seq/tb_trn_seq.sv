@@ -214,6 +214,9 @@ module tb_trn_seq;
   int     track_windows;
   int     post_window_reads;
   int     table_writes;
+  longint pass_end;
+  bit     pass_gap_open;
+  int     interval_checks;
 
   // Operation state
   typedef struct {
@@ -497,6 +500,12 @@ module tb_trn_seq;
     end
     op_idle_q <= !op_busy && (op_tail == 0) && !(op.req && !op_done_q);
 
+    if (stat.evt.track_done) begin
+      pass_end      = cycle;
+      pass_gap_open = 1'b1;
+    end
+    if (change) pass_gap_open = 1'b0;
+
     // Table writes, ready exactly while granted
     if (tab_valid && grant_q) begin
       table_code[point][tab_idx] = int'(tab_code);
@@ -518,6 +527,15 @@ module tb_trn_seq;
               $urandom_range(revoke_max, revoke_min) : -1;
           if (revoke_next > 0) revoke_next--;
           windows++;
+          if (pass_gap_open && !post_expected && !stat.state.run_busy) begin
+            check(cycle + 1 - pass_end >= longint'(trn_cfg.interval), $sformatf(
+                  "tracking pass %0d cycles after the last, interval %0d",
+                  cycle + 1 - pass_end,
+                  trn_cfg.interval
+                  ));
+            interval_checks++;
+          end
+          pass_gap_open = 1'b0;
           window_post   = post_expected;
           post_expected = 1'b0;
           window_run    = stat.state.run_busy;
@@ -1351,24 +1369,26 @@ module tb_trn_seq;
   // ---------------------------------------------------------------------------
   initial begin
     void'($urandom(SEED));
-    rst_n        = 1'b0;
-    run_start    = 1'b0;
-    run_stop     = 1'b0;
-    change       = 1'b0;
-    point        = '0;
-    cycle        = 0;
-    grant_q      = 1'b0;
-    revoke_q     = 1'b0;
-    op_done_q    = 1'b0;
-    op_idle_q    = 1'b1;
-    op_missing_q = 1'b0;
-    rdmiss_sent  = 0;
-    op_busy      = 1'b0;
-    op_tail      = 0;
-    cbt_mode     = 1'b0;
-    seen_low     = 1'b0;
-    prep         = 0;
-    prep_target  = 2;
+    rst_n           = 1'b0;
+    run_start       = 1'b0;
+    run_stop        = 1'b0;
+    change          = 1'b0;
+    point           = '0;
+    cycle           = 0;
+    grant_q         = 1'b0;
+    revoke_q        = 1'b0;
+    op_done_q       = 1'b0;
+    op_idle_q       = 1'b1;
+    op_missing_q    = 1'b0;
+    rdmiss_sent     = 0;
+    op_busy         = 1'b0;
+    op_tail         = 0;
+    cbt_mode        = 1'b0;
+    seen_low        = 1'b0;
+    pass_gap_open   = 1'b0;
+    interval_checks = 0;
+    prep            = 0;
+    prep_target     = 2;
     default_knobs();
     default_config();
     random_eyes();
@@ -1408,6 +1428,7 @@ module tb_trn_seq;
 
     check(max_track_window <= TRACK_WINDOW_BOUND, "tracking windows within their bound");
     check(track_windows >= 10, $sformatf("%0d tracking windows measured", track_windows));
+    check(interval_checks >= 5, $sformatf("%0d tracking intervals measured", interval_checks));
     check(n_window_evt <= windows && n_window_evt >= windows - 2, $sformatf(
           "%0d window events for %0d grants", n_window_evt, windows));
     $display("windows %0d, revokes %0d, take-backs %0d, worst release %0d cycles", windows,
