@@ -240,10 +240,11 @@ module tb_trn_seq;
   bit                                    op_judge;
   int                                    op_tail;
   op_fields_t                            cur_op;
-  int                                    mrw_log       [$];
-  int                                    mr_list_seen  [$];
+  int                                    mrw_log         [$];
+  int                                    mr_list_seen    [$];
   int                                    ops_started;
   int                                    partial_masks;
+  int                                    cut_list_writes;
   int                                    rdmiss_sent;
 
   // Evaluator state
@@ -360,7 +361,10 @@ module tb_trn_seq;
         for (int l = 0; l < NUM_LANES; l++) op_data_q[l] <= RET_W'(phy[l*4+f.code_kind]);
       end
       OP_MRW: begin
-        if (!cut || $urandom_range(1)) begin
+        // A cut write of the MR list never reaches the DRAM, a cut
+        // descriptor write may
+        if (cut && (f.mr_addr != DESC_ADDR)) cut_list_writes++;
+        if (!cut || ((f.mr_addr == DESC_ADDR) && ($urandom_range(1) == 1))) begin
           mrw_log.push_back((f.mr_addr << 8) | f.mr_data);
           if (f.mr_addr == DESC_ADDR) begin
             if ((f.mr_data & CBT_SET) != 0) begin
@@ -1412,6 +1416,20 @@ module tb_trn_seq;
       wait_idle(1000);
     end
     check(revokes > 50, $sformatf("%0d revokes in the random runs", revokes));
+
+    // The first windows are revoked inside the MR list
+    default_config();
+    random_eyes();
+    revoke_next      = 3;
+    revoke_min       = 4;
+    revoke_max       = 12;
+    lat_mrw          = 6;
+    trn_cfg.mr_count = 4'd8;
+    cut_list_writes  = 0;
+    full_run("run with its MR list cut by revokes");
+    check(cut_list_writes > 0, "MR list: a list write cut by a revoke");
+    wait_idle(1000);
+    lat_mrw     = 5;
     missing_pct = 0;
     tick(8);
     check(n_rdmiss_evt == rdmiss_sent, $sformatf(
