@@ -187,7 +187,7 @@ module tb_trn_seq;
   int     lat_code;
   int     lat_mrw;
   int     lat_sweep_base;
-  int     lat_per_repeat    [8];
+  int     lat_per_repeat    [      8];
   int     lat_osc;
   int     jitter;
   int     eval_delay_max;
@@ -214,6 +214,7 @@ module tb_trn_seq;
   int     track_windows;
   int     post_window_reads;
   int     table_writes;
+  int     index_writes      [NUM_DLY];
   longint pass_end;
   bit     pass_gap_open;
   int     interval_checks;
@@ -514,6 +515,7 @@ module tb_trn_seq;
     if (tab_valid && grant_q) begin
       table_code[point][tab_idx] = int'(tab_code);
       table_writes++;
+      index_writes[tab_idx]++;
     end
 
     // Grant, revoke, release and take-back
@@ -557,7 +559,7 @@ module tb_trn_seq;
         engine_reset = 1'b0;
       end
       if (cbt_mode) fail("release in command-bus training");
-      if (op_busy && rst_n) fail("release with an operation in flight");
+      if ((op_busy || (op_tail > 0)) && rst_n) fail("release with an operation in flight");
 
       // A window that ends on its own leaves the PHY on the table's codes
       if (!revoke_q && !stop_in_window && rst_n) begin
@@ -880,6 +882,7 @@ module tb_trn_seq;
     start_done    = n_run_done;
     start_windows = windows;
     mr_list_seen.delete();
+    foreach (index_writes[i]) index_writes[i] = 0;
     pulse_start();
     tick(2);
     check(stat.state.run_busy, {name, ": run busy after START"});
@@ -929,6 +932,8 @@ module tb_trn_seq;
               "%s: FAIL bit %0d is %0b", name, l * 4 + k, stat.state.run_fail[l*4+k]));
         if (!o.pass) begin
           check(table_code[p][l*4+k] == prior[l*4+k], {name, ": failed code left in the table"});
+          check(index_writes[l*4+k] == 0, $sformatf(
+                "%s: failed code %0d written to the table", name, l * 4 + k));
         end
       end
     end
@@ -991,6 +996,7 @@ module tb_trn_seq;
       c[i]      = table_code[p][i];
     end
     start_done = n_track_done;
+    foreach (index_writes[i]) index_writes[i] = 0;
     wait_count(n_track_done, start_done + 1, 20000, {name, ": tracking pass ends"});
     tick(4);
 
@@ -1031,7 +1037,11 @@ module tb_trn_seq;
               ),
               sum_model[l][si]
               ));
-        if (!o.pass) check(phy[l*4+k] == c[l*4+k], {name, ": failing code written back"});
+        if (!o.pass) begin
+          check(phy[l*4+k] == c[l*4+k], {name, ": failing code written back"});
+          check(index_writes[l*4+k] == 0, $sformatf(
+                "%s: failing code %0d written to the table", name, l * 4 + k));
+        end
       end
     end
 
