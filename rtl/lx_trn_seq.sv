@@ -84,19 +84,21 @@ module lx_trn_seq
 
   function automatic logic [KIND_W-1:0] proc_kind(lx_trn_proc_e proc);
     case (proc)
-      PROC_CA:    return KIND_W'(DLY_CA);
-      PROC_RGATE: return KIND_W'(DLY_RGATE);
-      PROC_RDQ:   return KIND_W'(DLY_RDQ);
-      default:    return KIND_W'(DLY_WDQ);
+      PROC_CA:                                   return KIND_W'(DLY_CA);
+      PROC_RGATE:                                return KIND_W'(DLY_RGATE);
+      PROC_RDQ:                                  return KIND_W'(DLY_RDQ);
+      PROC_WDQ, PROC_OSC, PROC_TRACK, PROC_IDLE: return KIND_W'(DLY_WDQ);
+      default:                                   return KIND_W'(DLY_WDQ);
     endcase
   endfunction
 
   function automatic lx_trn_op_e proc_op(lx_trn_proc_e proc);
     case (proc)
-      PROC_CA:  return OP_CBT;
-      PROC_WDQ: return OP_FIFO;
-      PROC_OSC: return OP_OSC;
-      default:  return OP_RDC;
+      PROC_CA:                                     return OP_CBT;
+      PROC_WDQ:                                    return OP_FIFO;
+      PROC_OSC:                                    return OP_OSC;
+      PROC_RGATE, PROC_RDQ, PROC_TRACK, PROC_IDLE: return OP_RDC;
+      default:                                     return OP_RDC;
     endcase
   endfunction
 
@@ -104,6 +106,7 @@ module lx_trn_seq
     case (which)
       STEP_RGATE: return PROC_RGATE;
       STEP_RDQ:   return PROC_RDQ;
+      STEP_WDQ:   return PROC_WDQ;
       default:    return PROC_WDQ;
     endcase
   endfunction
