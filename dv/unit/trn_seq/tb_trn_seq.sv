@@ -209,6 +209,7 @@ module tb_trn_seq;
   int     windows;
   int     revokes;
   int     take_backs;
+  longint take_back_at;
   int     max_release;
   int     max_track_window;
   int     track_windows;
@@ -478,6 +479,8 @@ module tb_trn_seq;
       if (!op.req || !same_op(sample_op(), cur_op))
         fail("operation request changed ahead of its done");
 
+      if (!grant_q && !op.stop) fail("operation in flight not stopped after the grant fell");
+
       if (op.stop && !op_cut && (op_left > 2)) begin
         op_cut  = 1'b1;
         op_left = 1 + $urandom_range(3);
@@ -493,6 +496,9 @@ module tb_trn_seq;
       cur_op = sample_op();
       if (!grant_q) fail($sformatf("%s started without the grant", cur_op.kind.name()));
       if (cur_op.point != int'(point)) fail("operation on another point than the active one");
+      if ((cur_op.kind inside {OP_CBT, OP_RDC, OP_FIFO, OP_CODE_WR}) && !cur_op.mask[0]
+          && !cur_op.mask[1])
+        fail($sformatf("%s with no lane", cur_op.kind.name()));
       if (cur_op.kind == OP_CODE_RD) window_reads++;
       if ((cur_op.kind == OP_RDC) && (cur_op.mask[0] != cur_op.mask[1])) partial_masks++;
       op_begin(cur_op);
@@ -517,6 +523,13 @@ module tb_trn_seq;
       table_writes++;
       index_writes[tab_idx]++;
     end
+
+    // The request falls at once after a take-back
+
+    if ((take_back_at > 0) && (cycle == take_back_at + 2) && trn_req)
+
+      fail("request still high after a take-back");
+
 
     // Grant, revoke, release and take-back
     if (!grant_q) begin
@@ -595,6 +608,7 @@ module tb_trn_seq;
         grant_q  <= 1'b0;
         revoke_q <= 1'b0;
         take_backs++;
+        take_back_at    = cycle;
         force_take_back = 1'b0;
 
         // The controller's descriptor write after the reload ends training
