@@ -182,6 +182,7 @@ module tb_trn_seq;
   bit     force_take_back;
   bit     stop_in_window;
   bit     engine_reset;
+  bit     long_windows;
 
   // Operation knobs: nominal latencies in cycles, and jitter
   int     lat_code;
@@ -587,7 +588,7 @@ module tb_trn_seq;
               "release %0d cycles after the revoke", cycle - revoke_first));
         if (cycle - revoke_first > max_release) max_release = int'(cycle - revoke_first);
       end
-      if (!window_run && !stat.state.run_busy && !window_post) begin
+      if (!window_run && !stat.state.run_busy && !window_post && !long_windows) begin
         track_windows++;
         check(window_reads <= 1, $sformatf("%0d tracking steps in one window", window_reads));
         check(cycle - grant_first <= TRACK_WINDOW_BOUND, $sformatf(
@@ -798,6 +799,7 @@ module tb_trn_seq;
     force_take_back = 1'b0;
     stop_in_window  = 1'b0;
     engine_reset    = 1'b0;
+    long_windows    = 1'b0;
     lat_code        = 4;
     lat_mrw         = 5;
     lat_sweep_base  = 14;
@@ -1165,9 +1167,14 @@ module tb_trn_seq;
     drift[K_WDQ]  = 6;
     track_pass("tracking pass 2", 1'b0);
 
-    // Tracking at the low end of the gate range, where lane 0 skips the
-    // codes below FIRST
-    trn_cfg.sweep[K_GATE].first = 8'(table_code[point][0*4+K_GATE] - 2);
+    // Tracking at the low end of the gate range, where lane 0 starts from a
+    // code below FIRST and skips the codes under it
+    if (table_code[point][1*4+K_GATE] < table_code[point][0*4+K_GATE] + 12) begin
+      eye_centre[point][K_GATE][1]  = table_code[point][0*4+K_GATE] + 20;
+      table_code[point][1*4+K_GATE] = table_code[point][0*4+K_GATE] + 20;
+      reload();
+    end
+    trn_cfg.sweep[K_GATE].first = 8'(table_code[point][0*4+K_GATE] + 1);
     drift[K_GATE]               = 3;
     partial_masks               = 0;
     track_pass("tracking at the end of the range", 1'b0);
@@ -1220,6 +1227,39 @@ module tb_trn_seq;
     check(!stat.state.track_fail[1*4+K_GATE], "gate returns: FAIL bit cleared");
     trn_cfg.track_en = 1'b0;
     wait_idle(2000);
+  endtask
+
+  // Wide tracking moves, each undone by a firmware edit of the table, push
+  // the gate sum to its limit
+  task automatic sum_limit();
+    int p;
+    default_knobs();
+    default_config();
+    random_eyes();
+    full_run("run before the sum limit");
+    wait_idle(1000);
+    p                          = int'(point);
+    long_windows               = 1'b1;
+    longest                    = 8000;
+    trn_cfg.span               = 8'd64;
+    trn_cfg.sweep[K_GATE].last = 8'd255;
+    trn_cfg.sweep[K_RDQ].last  = 8'd255;
+    trn_cfg.track_en           = 1'b1;
+    for (int i = 0; i < 10; i++) begin
+      drift[K_GATE] = 60;
+      track_pass($sformatf("wide move %0d", i), 1'b0);
+      trn_cfg.track_en = 1'b0;
+      wait_idle(20000);
+      drift[K_GATE] = 0;
+      for (int l = 0; l < NUM_LANES; l++) table_code[p][l*4+K_GATE] -= 60;
+      reload();
+      trn_cfg.track_en = 1'b1;
+    end
+    check(dut_sum(0, SUM_RGATE) == 511 && dut_sum(1, SUM_RGATE) == 511, $sformatf(
+          "gate sums %0d and %0d at the limit", dut_sum(0, SUM_RGATE), dut_sum(1, SUM_RGATE)));
+    trn_cfg.track_en = 1'b0;
+    wait_idle(20000);
+    long_windows = 1'b0;
   endtask
 
   // A long stay at point 0 with drift, then a return to point 1 (finding T4)
@@ -1463,6 +1503,7 @@ module tb_trn_seq;
     no_pass_in_run();
     drift_tracking();
     no_pass_in_tracking();
+    sum_limit();
     running_sum();
     take_back_in_training();
     stop_cases();
