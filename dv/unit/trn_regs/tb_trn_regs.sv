@@ -322,10 +322,28 @@ module tb_trn_regs;
   int unsigned results   [8];
   int unsigned irq_model;
 
-  // A setup phase in cycle 2 of the engine is served
+  // A setup phase in cycle 1 of the engine is never answered, and one in
+  // cycle 2 is served
   task automatic first_transfer();
     int unsigned data;
     bit          error;
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 12'h000;
+    @(negedge clk);
+    penable = 1'b1;
+    repeat (6) begin
+      @(negedge clk);
+      check(!port_pready, "setup phase in cycle 1 not answered");
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
     @(negedge clk);
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
