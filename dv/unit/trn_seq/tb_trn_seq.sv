@@ -248,6 +248,7 @@ module tb_trn_seq;
   int                                    ops_started;
   int                                    partial_masks;
   int                                    cut_list_writes;
+  int                                    empty_positions;
   int                                    rdmiss_sent;
 
   // Evaluator state
@@ -499,7 +500,10 @@ module tb_trn_seq;
       if (cur_op.point != int'(point)) fail("operation on another point than the active one");
       if ((cur_op.kind inside {OP_CBT, OP_RDC, OP_FIFO, OP_CODE_WR}) && !cur_op.mask[0]
           && !cur_op.mask[1])
+        begin
         fail($sformatf("%s with no lane", cur_op.kind.name()));
+        empty_positions++;
+      end
       if (cur_op.kind == OP_CODE_RD) window_reads++;
       if ((cur_op.kind == OP_RDC) && (cur_op.mask[0] != cur_op.mask[1])) partial_masks++;
       op_begin(cur_op);
@@ -1179,6 +1183,17 @@ module tb_trn_seq;
     partial_masks               = 0;
     track_pass("tracking at the end of the range", 1'b0);
     check(partial_masks > 0, "end of the range: a lane left out of some codes");
+    // Both lanes from the same code just below FIRST: the first positions
+    // have no lane in range and are left out
+    for (int l = 0; l < NUM_LANES; l++) begin
+      eye_centre[point][K_GATE][l]  = table_code[point][0*4+K_GATE] - drift[K_GATE];
+      table_code[point][l*4+K_GATE] = table_code[point][0*4+K_GATE];
+    end
+    reload();
+    trn_cfg.sweep[K_GATE].first = 8'(table_code[point][0*4+K_GATE] + 1);
+    empty_positions             = 0;
+    track_pass("tracking from below FIRST on both lanes", 1'b0);
+    check(empty_positions == 0, "positions with no lane issue nothing");
     trn_cfg.sweep[K_GATE].first = 8'd0;
 
     // Steps cut by revokes are done again in later windows
