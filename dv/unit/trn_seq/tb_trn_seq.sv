@@ -758,13 +758,14 @@ module tb_trn_seq;
     run_stop = 1'b0;
   endtask
 
+  // The point changes at the load step of the change, a few cycles ahead of
+  // the pulse at its final descriptor write
   task automatic pulse_change(input int new_point);
     @(negedge clk);
-    point  = POINT_W'(new_point);
-    change = 1'b1;
-
-    // The load step of the change has written the new point's codes
+    point = POINT_W'(new_point);
     reload();
+    repeat (3) @(negedge clk);
+    change = 1'b1;
     if (trn_cfg.track_en) post_expected = 1'b1;
     @(negedge clk);
     change = 1'b0;
