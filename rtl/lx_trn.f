@@ -9,6 +9,7 @@ rtl/lx_trn_phy_if.sv
 rtl/lx_trn_mux.sv
 rtl/lx_trn_seq_drift.sv
 rtl/lx_trn_seq_sweep.sv
+rtl/lx_trn_seq_pass.sv
 rtl/lx_trn_seq.sv
 rtl/lx_trn_op.sv
 rtl/lx_trn_eval.sv

@@ -76,11 +76,6 @@ module lx_trn_seq
     PHASE_FINISH
   } phase_e;
 
-  typedef enum logic [1:0] {
-    STEP_RGATE,
-    STEP_RDQ,
-    STEP_WDQ
-  } track_step_e;
 
   function automatic logic [KIND_W-1:0] proc_kind(lx_trn_proc_e proc);
     case (proc)
@@ -102,14 +97,6 @@ module lx_trn_seq
     endcase
   endfunction
 
-  function automatic lx_trn_proc_e step_proc(track_step_e which);
-    case (which)
-      STEP_RGATE: return PROC_RGATE;
-      STEP_RDQ:   return PROC_RDQ;
-      STEP_WDQ:   return PROC_WDQ;
-      default:    return PROC_WDQ;
-    endcase
-  endfunction
 
   // First enabled kind not yet done, PROC_IDLE when none is left
   function automatic lx_trn_proc_e next_proc(logic [NUM_RUN_PROC-1:0] enable,
@@ -165,12 +152,10 @@ module lx_trn_seq
 
   // Tracking pass
   logic                                           track_active;
-  track_step_e                                    track_step;
+  lx_trn_proc_e                                   track_step;
   logic                                           post_pass;
   logic                                           step_taken;
   logic           [     NUM_DLY-1:0]              track_fail;
-  logic           [  INTERVAL_W-1:0]              wait_count;
-  logic                                           track_en_seen;
 
   // Work in progress
   logic                                           in_track;
@@ -206,24 +191,21 @@ module lx_trn_seq
   // Configuration views
   // ---------------------------------------------------------------------------
   lx_trn_sweep_t                                  sweep;
+  logic           [      KIND_W-1:0]              run_kind;
   logic           [SWEEP_STEP_W-1:0]              run_step;
-  logic           [      CODE_W-1:0]              run_last;
   logic           [TRN_MR_CNT_W-1:0]              mr_count;
   logic           [     POINT_W-1:0]              job_point;
   lx_trn_base_t   [   NUM_LANES-1:0]              base;
 
   assign work_kind = proc_kind(work_proc);
   assign sweep = cfg.trn.sweep[work_kind];
-  assign run_step = (cfg.trn.sweep[proc_kind(
-      run_proc
-  )].step == '0) ? SWEEP_STEP_W'(1) : cfg.trn.sweep[proc_kind(
-      run_proc
-  )].step;
-  assign run_last = cfg.trn.sweep[proc_kind(run_proc)].last;
+  assign run_kind = proc_kind(run_proc);
+  assign run_step = (cfg.trn.sweep[run_kind].step == '0) ? SWEEP_STEP_W'(1)
+      : cfg.trn.sweep[run_kind].step;
   assign mr_count = (cfg.trn.mr_count > MR_LIST_MAX) ? MR_LIST_MAX : cfg.trn.mr_count;
   assign job_point = run_busy ? run_point : trn_point_i;
   assign base = cfg.trn.base[job_point];
-  assign pick_proc = run_busy ? run_proc : step_proc(track_step);
+  assign pick_proc = run_busy ? run_proc : track_step;
 
   // ---------------------------------------------------------------------------
   // Drift while away
@@ -334,10 +316,9 @@ module lx_trn_seq
   // ---------------------------------------------------------------------------
   logic has_work;
   logic track_due;
+  logic pass_end;
   logic stop_in_window;
 
-  assign track_due = cfg.trn.track_en && track_en_seen && !track_active && !run_busy
-      && (wait_count == '0);
   assign has_work = run_busy || (track_active && cfg.trn.track_en) || track_due
       || (trn_change_i && cfg.trn.track_en);
 
@@ -811,7 +792,8 @@ module lx_trn_seq
       // cut short by a revoke is swept again in the next window
       if (eval.code_valid && (run_phase == PHASE_SWEEP) && !in_track
           && (run_proc != PROC_OSC) && !resume_end) begin
-        if ((RESUME_W'(resume) + RESUME_W'(run_step)) > RESUME_W'(run_last)) resume_end <= 1'b1;
+        if ((RESUME_W'(resume) + RESUME_W'(run_step)) > RESUME_W'(cfg.trn.sweep[run_kind].last))
+          resume_end <= 1'b1;
         else resume <= resume + CODE_W'(run_step);
       end
     end
@@ -820,53 +802,24 @@ module lx_trn_seq
   // ---------------------------------------------------------------------------
   // Tracking pass and interval
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      track_active  <= 1'b0;
-      track_step    <= STEP_RGATE;
-      post_pass     <= 1'b0;
-      step_taken    <= 1'b0;
-      wait_count    <= '0;
-      track_en_seen <= 1'b0;
-    end else begin
-      track_en_seen <= cfg.trn.track_en;
-
-      if (!cfg.trn.track_en) begin
-        track_active <= 1'b0;
-        post_pass    <= 1'b0;
-      end else if (trn_change_i) begin
-        track_active <= 1'b1;
-        track_step   <= STEP_RGATE;
-        post_pass    <= 1'b1;
-      end else if (run_start) begin
-        track_active <= 1'b0;
-        post_pass    <= 1'b0;
-      end else if (track_due) begin
-        track_active <= 1'b1;
-        track_step   <= STEP_RGATE;
-        post_pass    <= 1'b0;
-      end else if (pass_done && track_active) begin
-        if (track_step == STEP_WDQ) begin
-          track_active <= 1'b0;
-          post_pass    <= 1'b0;
-        end else begin
-          track_step <= (track_step == STEP_RGATE) ? STEP_RDQ : STEP_WDQ;
-        end
-      end else if ((state == S_RELEASE) && !trn_grant_i) begin
-        post_pass <= 1'b0;
-      end
-
-      if (state == S_REQ) step_taken <= 1'b0;
-      else if (pass_done) step_taken <= 1'b1;
-
-      if (!cfg.trn.track_en || !track_en_seen
-          || (pass_done && track_active && (track_step == STEP_WDQ))) begin
-        wait_count <= cfg.trn.interval;
-      end else if (!track_active && (wait_count != '0)) begin
-        wait_count <= wait_count - 1'b1;
-      end
-    end
-  end
+  lx_trn_seq_pass u_pass (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .track_en_i    (cfg.trn.track_en),
+      .interval_i    (cfg.trn.interval),
+      .change_i      (trn_change_i),
+      .run_start_i   (run_start),
+      .run_busy_i    (run_busy),
+      .window_start_i(state == S_REQ),
+      .window_end_i  ((state == S_RELEASE) && !trn_grant_i),
+      .step_done_i   (pass_done),
+      .active_o      (track_active),
+      .step_o        (track_step),
+      .post_o        (post_pass),
+      .step_taken_o  (step_taken),
+      .due_o         (track_due),
+      .pass_end_o    (pass_end)
+  );
 
   // ---------------------------------------------------------------------------
   // Results, status and events
@@ -892,7 +845,7 @@ module lx_trn_seq
       evt.changed <= run_end && (run_end_result == RESULT_CHANGED);
       evt.taken <= take_back;
       evt.taken_cbt <= take_back && cbt_active;
-      evt.track_done <= pass_done && track_active && (track_step == STEP_WDQ);
+      evt.track_done <= pass_end;
       evt.track_fail <= table_step && in_track
           && ((work_proc == PROC_WDQ) ? !on_time[table_lane] : lane_fail);
       evt.window <= (state == S_REQ) && trn_grant_i;

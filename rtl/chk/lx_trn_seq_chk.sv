@@ -76,9 +76,10 @@ module lx_trn_seq_chk
   // ---------------------------------------------------------------------------
   // Window handshake
   // ---------------------------------------------------------------------------
-  a_req_after_low :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(req) |-> !grant)
-  else $error("window request raised while the grant is still high");
+  // The controller grants again only after a low sample with the grant low
+  a_req_low_until_released :
+  assert property (@(posedge clk) disable iff (!rst_n) !req && grant |=> !req)
+  else $error("window request raised again before the grant fell");
 
   a_take_back_drop :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(grant) && $past(req) |=> !req)

@@ -6,6 +6,7 @@ rtl/lx_trn_op_if.sv
 rtl/lx_trn_eval_if.sv
 rtl/lx_trn_seq_drift.sv
 rtl/lx_trn_seq_sweep.sv
+rtl/lx_trn_seq_pass.sv
 rtl/lx_trn_seq.sv
 rtl/chk/lx_chk_arm.sv
 rtl/chk/lx_trn_seq_chk.sv

@@ -249,6 +249,7 @@ module tb_trn_seq;
   int                                    partial_masks;
   int                                    cut_list_writes;
   int                                    empty_positions;
+  int                                    run_point_model;
   int                                    rdmiss_sent;
 
   // Evaluator state
@@ -522,6 +523,14 @@ module tb_trn_seq;
     end
     if (change) pass_gap_open = 1'b0;
 
+    // A run keeps its own point while the active point moves ahead of a pulse
+
+    if (rst_n && (cycle > 20) && stat.state.run_busy && (int'(stat.state.point) != run_point_model))
+
+      fail($sformatf("STATUS point %0d during a run of point %0d", stat.state.point, run_point_model
+           ));
+
+
     // Table writes, ready exactly while granted
     if (tab_valid && grant_q) begin
       table_code[point][tab_idx] = int'(tab_code);
@@ -746,7 +755,8 @@ module tb_trn_seq;
 
   task automatic pulse_start();
     @(negedge clk);
-    run_start = 1'b1;
+    run_start       = 1'b1;
+    run_point_model = int'(point);
     @(negedge clk);
     run_start = 1'b0;
   endtask
