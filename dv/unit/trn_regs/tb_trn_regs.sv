@@ -619,6 +619,10 @@ module tb_trn_regs;
       end
       expect_reg(12'h080 + 4 * i, c0 + n[i], "counter");
     end
+
+    // Of those events only TRACK_DONE and TAKEN are status bits
+    expect_reg(12'h070, (1 << TIRQ_TRACK_DONE) | (1 << TIRQ_TAKEN),
+               "status after the counted events");
     write_reg(12'h070, 32'hffff_ffff);
 
     // Run cycles, from the START write to the end of the run
