@@ -20,7 +20,8 @@ package lx_fsc_pkg;
     KIND_DESC,
     KIND_PRE_LIST,
     KIND_SW_LIST,
-    KIND_FIRMWARE
+    KIND_FIRMWARE,
+    KIND_REPLAY
   } lx_fsc_kind_e;
 
   // Peer port conditions of the change in progress
@@ -64,6 +65,7 @@ package lx_fsc_pkg;
     logic            park_seen;
     logic            park_left;
     logic            clock_acked;
+    logic            tfc_end;
   } lx_chg_step_t;
 
   // CK to controller cycles, rounded up

@@ -250,6 +250,10 @@ package lx_pkg;
     logic [19:0]                     to_drain;
     logic [19:0]                     to_handshake;
     logic [19:0]                     to_peer;
+    logic                            trn_win_en;
+    logic                            trn_post_en;
+    logic [15:0]                     trn_longest;
+    logic [15:0]                     trn_release;
   } lx_gcfg_t;
 
   // Refresh rate codes (0.25x to 4x)
@@ -279,6 +283,7 @@ package lx_pkg;
   localparam int ST_PEER_TIMEOUT = 18;
   localparam int ST_FATAL = 19;
   localparam int ST_DONE_LATE = 20;
+  localparam int ST_TRN_TIMEOUT = 21;
 
   localparam logic [31:0] ST_EVENT_BITS = 32'h0000_00ff;
   localparam logic [31:0] ST_ERROR_BITS = 32'hffff_ff00;
@@ -345,6 +350,9 @@ package lx_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_ABORT = 12'h068;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_REFRESH = 12'h06c;
   localparam logic [APB_ADDR_W-1:0] REG_CNT_RDERR = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] REG_TRNCTL = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] REG_TRN_LONGEST = 12'h078;
+  localparam logic [APB_ADDR_W-1:0] REG_TRN_RELEASE = 12'h07c;
 
   localparam logic [31:0] ID_VALUE = 32'h4c58_0100;
 
@@ -411,6 +419,7 @@ package lx_pkg;
     logic peer_timeout;
     logic fatal;
     logic done_late;
+    logic trn_timeout;
     logic refresh_issued;
   } lx_evt_t;
 

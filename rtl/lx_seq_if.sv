@@ -75,6 +75,29 @@ interface lx_seq_if;
   lx_cause_e                       last_cause;
   logic            [  POINT_W-1:0] last_target;
 
+  // Training window. trn_stop keeps the bank unit from issuing queued work,
+  // trn_hold keeps it from issuing anything, and trn_quiet says that every
+  // timing rule allowed any command at the first CK of the last cycle.
+  logic                            trn_stop;
+  logic                            trn_hold;
+  logic                            trn_quiet;
+  logic                            trn_grant;
+
+  // Refresh in a window: ref_payoff pays the debt down to the grant level,
+  // ref_hold raises no refresh, and ref_revoke says the debt is at or above
+  // the revoke level
+  logic                            ref_hold;
+  logic                            ref_payoff;
+  logic                            ref_paid;
+  logic                            ref_revoke;
+
+  // Delay codes after a window: the CA pair, then the other six, each a
+  // one-cycle pulse. dly_hold keeps firmware accesses waiting.
+  logic                            dly_reload_ca;
+  logic                            dly_reload_rest;
+  logic                            dly_hold;
+  logic                            dly_busy;
+
   modport fsc(
       output traffic_en,
       output adm_stop,
@@ -122,7 +145,19 @@ interface lx_seq_if;
       output fatal,
       output last_result,
       output last_cause,
-      output last_target
+      output last_target,
+      output trn_stop,
+      output trn_hold,
+      input trn_quiet,
+      output trn_grant,
+      output ref_hold,
+      output ref_payoff,
+      input ref_paid,
+      input ref_revoke,
+      output dly_reload_ca,
+      output dly_reload_rest,
+      output dly_hold,
+      input dly_busy
   );
 
   modport port(input traffic_en, input adm_stop);
@@ -138,7 +173,10 @@ interface lx_seq_if;
       output cmd_ack,
       input counters_clear,
       output pwr_state,
-      input ref_enable
+      input ref_enable,
+      input trn_stop,
+      input trn_hold,
+      output trn_quiet
   );
 
   modport phyif(output phy_busy, output mrr_valid, output mrr_data);
@@ -155,7 +193,11 @@ interface lx_seq_if;
       output ref_catchup_done,
       input pm_block,
       input pm_wake,
-      input cmd_req
+      input cmd_req,
+      input ref_hold,
+      input ref_payoff,
+      output ref_paid,
+      output ref_revoke
   );
 
   modport optab(
@@ -184,6 +226,11 @@ interface lx_seq_if;
       input last_result,
       input last_cause,
       input last_target,
-      input pwr_state
+      input pwr_state,
+      input trn_grant,
+      input dly_reload_ca,
+      input dly_reload_rest,
+      input dly_hold,
+      output dly_busy
   );
 endinterface
