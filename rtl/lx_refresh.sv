@@ -37,6 +37,15 @@ module lx_refresh
   localparam int REFPB_UNITS = 1;
   localparam int CATCHUP_GAP = 8;
 
+  // Window allowances: the release limit and the code reload that follows
+  // it, and the longest window. Past the largest value of UNITS_W bits both
+  // levels lie below the lowest debt, so the clamp changes no outcome.
+  localparam int SPAN_W = 18;
+  localparam int RELOAD_CYCLES = 32;
+  localparam int RELEASE_EXTRA = 1;
+  localparam int WINDOW_EXTRA = 2;
+  localparam int UNITS_W = 8;
+
   typedef logic signed [LEVEL_W-1:0] level_t;
 
   localparam level_t DEBT_MAX = level_t'(2 ** (DEBT_W - 1) - 1);
@@ -49,6 +58,10 @@ module lx_refresh
   localparam logic [SUM_W-1:0] LATENCY_SLACK = SUM_W'(unsigned'(SLACK_CK + 3));
   localparam logic [SUM_W-1:0] MARGIN_ADD = SUM_W'(unsigned'(MARGIN_EXTRA));
   localparam logic [SUM_W-1:0] MARGIN_LIMIT = SUM_W'(unsigned'(MARGIN_MAX));
+  localparam logic [SPAN_W-1:0] RELOAD_SPAN = SPAN_W'(unsigned'(RELOAD_CYCLES));
+  localparam logic [SPAN_W-1:0] RELEASE_ADD = SPAN_W'(unsigned'(RELEASE_EXTRA));
+  localparam logic [SPAN_W-1:0] BOTH_ADD = SPAN_W'(unsigned'(RELEASE_EXTRA + WINDOW_EXTRA));
+  localparam logic [SPAN_W-1:0] SPAN_LIMIT = SPAN_W'(unsigned'(2 ** UNITS_W - 1));
 
   function automatic level_t level_max(level_t a, level_t b);
     return (a > b) ? a : b;
@@ -98,6 +111,12 @@ module lx_refresh
   logic [  LOG_W-1:0] interval_log_q;
   logic [  SUM_W-1:0] margin_raw;
   logic [LIMIT_W-1:0] margin_q;
+  logic [ SPAN_W-1:0] release_span_q;
+  logic [ SPAN_W-1:0] longest_span_q;
+  logic [ SPAN_W-1:0] release_units;
+  logic [ SPAN_W-1:0] both_units;
+  logic [UNITS_W-1:0] release_units_q;
+  logic [UNITS_W-1:0] both_units_q;
 
   always_comb begin
     case (cfg.gcfg.ref_rate)
@@ -109,7 +128,9 @@ module lx_refresh
     endcase
   end
 
-  assign margin_raw = (latency_cyc_q >> interval_log_q) + MARGIN_ADD;
+  assign margin_raw    = (latency_cyc_q >> interval_log_q) + MARGIN_ADD;
+  assign release_units = release_span_q + RELEASE_ADD;
+  assign both_units    = release_span_q + longest_span_q + BOTH_ADD;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -131,6 +152,10 @@ module lx_refresh
       latency_cyc_q   <= '0;
       interval_log_q  <= '0;
       margin_q        <= MARGIN_LIMIT[LIMIT_W-1:0];
+      release_span_q  <= '0;
+      longest_span_q  <= '0;
+      release_units_q <= '0;
+      both_units_q    <= '0;
     end else begin
       // Pairs of timings
       interval_q <= cfg.timing.t_refi >> refi_shift;
@@ -155,6 +180,12 @@ module lx_refresh
       interval_last_q <= (interval_q == '0) ? '0 : interval_q - 1'b1;
       interval_log_q <= floor_log2(interval_q);
       margin_q <= (margin_raw > MARGIN_LIMIT) ? MARGIN_LIMIT[LIMIT_W-1:0] : margin_raw[LIMIT_W-1:0];
+
+      // Window allowances, with the margin's shift in place of a divide
+      release_span_q <= (SPAN_W'(cfg.gcfg.trn_release) + RELOAD_SPAN) >> interval_log_q;
+      longest_span_q <= SPAN_W'(cfg.gcfg.trn_longest) >> interval_log_q;
+      release_units_q <= (release_units > SPAN_LIMIT) ? '1 : release_units[UNITS_W-1:0];
+      both_units_q <= (both_units > SPAN_LIMIT) ? '1 : both_units[UNITS_W-1:0];
     end
   end
 
@@ -175,6 +206,10 @@ module lx_refresh
   level_t due_pb_q;
   level_t due_ab_q;
   level_t target_q;
+  level_t release_less_q;
+  level_t window_less_q;
+  level_t revoke_level_q;
+  level_t grant_level_q;
 
   assign postpone = level_t'(cfg.gcfg.ref_postpone);
   assign pullin   = level_t'(cfg.gcfg.ref_pullin);
@@ -193,6 +228,10 @@ module lx_refresh
       due_pb_q        <= '0;
       due_ab_q        <= '0;
       target_q        <= '0;
+      release_less_q  <= '0;
+      window_less_q   <= '0;
+      revoke_level_q  <= '0;
+      grant_level_q   <= '0;
     end else begin
       headroom_q      <= postpone - margin;
       headroom_less_q <= postpone - margin - UNIT;
@@ -206,6 +245,13 @@ module lx_refresh
       due_pb_q        <= level_max(headroom_less_q, floor_pb_q);
       due_ab_q        <= level_max(headroom_less_q, floor_ab_q);
       target_q        <= level_max(level_min(catchup_cap_q, headroom_less_q), floor_cu_q);
+
+      // Levels of a window, against the all-bank urgent level, because the
+      // sequencer blocks throughout
+      release_less_q  <= level_t'(release_units_q);
+      window_less_q   <= level_t'(both_units_q);
+      revoke_level_q  <= urgent_ab_q - release_less_q;
+      grant_level_q   <= level_max(urgent_ab_q - window_less_q, floor_cu_q);
     end
   end
 
@@ -383,7 +429,9 @@ module lx_refresh
   // refresh that self-refresh entry needs are raised, as in power-down.
   always_comb begin
     if (in_sr) want = 1'b0;
+    else if (seq.ref_hold) want = 1'b0;
     else if (seq.ref_catchup) want = urgent_now || catchup_need;
+    else if (seq.ref_payoff) want = urgent_now || (debt > grant_level_q);
     else if (seq.pm_block) want = urgent_now;
     else if (in_pd || entry_due) want = due_now || rule_need;
     else want = urgent_now || idle_now || spare_refresh;
@@ -399,7 +447,9 @@ module lx_refresh
   // that same cycle unless it is urgent or a catch-up REFAB. The bank side
   // issues a refresh only while its request stands, so a pull-in REFPB cannot
   // slip in after the PREA of a change and hold the catch-up back by tRFCpb.
-  assign withdraw = req_q && seq.pm_block && !urgent_q && !(seq.ref_catchup && all_q);
+  // A window's hold withdraws every request, so that nothing is issued in it.
+  assign withdraw = req_q && (seq.ref_hold ||
+      (seq.pm_block && !urgent_q && !((seq.ref_catchup || seq.ref_payoff) && all_q)));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -480,6 +530,8 @@ module lx_refresh
   assign refr.sr_req          = sr_q && (pwr_active || in_pd) && !req_q;
   assign refr.wake_req        = wake_q && !pwr_active;
   assign seq.ref_catchup_done = seq.ref_catchup && catchup_ready;
+  assign seq.ref_paid         = !req_q && (debt <= grant_level_q);
+  assign seq.ref_revoke       = debt >= revoke_level_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) refresh_issued_o <= 1'b0;

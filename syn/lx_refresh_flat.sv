@@ -25,6 +25,10 @@ module lx_refresh_flat
     input  logic                    pm_block,
     input  logic                    pm_wake,
     input  logic                    cmd_req,
+    input  logic                    ref_hold,
+    input  logic                    ref_payoff,
+    output logic                    ref_paid,
+    output logic                    ref_revoke,
 
     // Bank machines
     output logic                 ref_req,
@@ -59,6 +63,10 @@ module lx_refresh_flat
   assign seq.pm_block      = pm_block;
   assign seq.pm_wake       = pm_wake;
   assign seq.cmd_req       = cmd_req;
+  assign seq.ref_hold      = ref_hold;
+  assign seq.ref_payoff    = ref_payoff;
+  assign ref_paid          = seq.ref_paid;
+  assign ref_revoke        = seq.ref_revoke;
   assign ref_req           = refr.ref_req;
   assign ref_all           = refr.ref_all;
   assign ref_bank          = refr.ref_bank;

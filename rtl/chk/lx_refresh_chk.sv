@@ -17,6 +17,9 @@ module lx_refresh_chk
     input logic                      ref_catchup_done,
     input logic                      pm_block,
     input logic                      channel_idle,
+    input logic                      ref_hold,
+    input logic                      ref_payoff,
+    input logic                      ref_paid,
 
     input logic              ref_req,
     input logic              ref_all,
@@ -51,11 +54,13 @@ module lx_refresh_chk
 
   assign debt_level = level_t'(debt);
   assign limit_high = level_t'(postpone);
-  assign limit_low  = -level_t'(pullin);
-  assign in_sr      = (pwr_state == PWR_SR) || (pwr_state == PWR_SRPD);
+  assign limit_low = -level_t'(pullin);
+  assign in_sr = (pwr_state == PWR_SR) || (pwr_state == PWR_SRPD);
 
-  // Only urgent refresh and the catch-up REFAB may stand while blocked
-  assign may_stand  = !pm_block || ref_urgent || (ref_catchup && ref_all);
+  // Only urgent refresh and the catch-up or pay-down REFAB may stand while
+  // blocked, and nothing while a window holds refresh
+  assign may_stand  = !ref_hold &&
+      (!pm_block || ref_urgent || ((ref_catchup || ref_payoff) && ref_all));
 
   // ---------------------------------------------------------------------------
   // Refresh since self-refresh exit and per-bank round
@@ -90,7 +95,7 @@ module lx_refresh_chk
       was_sr_q     <= in_sr;
       was_active_q <= pwr_state == PWR_ACTIVE;
       req_q        <= ref_req;
-      blocked_q    <= pm_block && !ref_catchup;
+      blocked_q    <= pm_block && !ref_catchup && !ref_payoff;
 
       if (was_sr_q && !in_sr) begin
         srx_refab_q <= 1'b0;
@@ -125,7 +130,7 @@ module lx_refresh_chk
 
   a_request_at_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ref_enable && !in_sr && (debt_level >= limit_high) && !$past(
+      ref_enable && !in_sr && !ref_hold && (debt_level >= limit_high) && !$past(
       ref_ack
   ) |-> ref_req)
   else $error("no refresh requested at the postpone limit");
@@ -206,6 +211,21 @@ module lx_refresh_chk
   assert property (@(posedge clk) disable iff (!rst_n) wake_req |-> pwr_state != PWR_ACTIVE)
   else $error("wake requested while active");
 
+  // ---------------------------------------------------------------------------
+  // Training window
+  // ---------------------------------------------------------------------------
+  a_hold_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_hold |-> !ref_req && !ref_ack)
+  else $error("refresh requested or issued while a window holds refresh");
+
+  a_payoff_all_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_req && ref_payoff |-> ref_all)
+  else $error("pay-down before a window is not REFAB");
+
+  a_paid_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_paid |-> !ref_req)
+  else $error("debt paid down while a refresh still stands");
+
   a_catchup_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       ref_catchup_done |-> ref_catchup && rule_met && !ref_req
@@ -225,6 +245,9 @@ bind lx_refresh lx_refresh_chk u_lx_refresh_chk (
     .ref_catchup(seq.ref_catchup),
     .ref_catchup_done(seq.ref_catchup_done),
     .pm_block(seq.pm_block),
+    .ref_hold(seq.ref_hold),
+    .ref_payoff(seq.ref_payoff),
+    .ref_paid(seq.ref_paid),
     .channel_idle    (seq.sched_empty && !(|seq.port_busy) && !(|seq.port_req) && !seq.phy_busy
                       && !seq.cmd_req),
     .ref_req(refr.ref_req),

@@ -206,7 +206,9 @@ module tb_refresh;
     SQ_CHG_CATCHUP,
     SQ_CHG_PRESTAGE,
     SQ_CHG_PARK,
-    SQ_CHG_RESUME
+    SQ_CHG_RESUME,
+    SQ_WIN_PAY,
+    SQ_WIN_HOLD
   } seq_e;
 
   traffic_e    traffic;
@@ -223,6 +225,9 @@ module tb_refresh;
   bit          directed;
   bit          start_change;
   bit          start_command;
+  bit          start_window;
+  bit          win_checks;
+  int unsigned window_hold;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -241,6 +246,8 @@ module tb_refresh;
       seq.pm_wake       <= 1'b0;
       seq.ref_catchup   <= 1'b0;
       seq.ref_restart   <= 1'b0;
+      seq.ref_hold      <= 1'b0;
+      seq.ref_payoff    <= 1'b0;
       refr.bank_pending <= '0;
       refr.bank_open    <= '0;
     end else begin
@@ -305,6 +312,10 @@ module tb_refresh;
             sequence_state <= SQ_FW_WAKE;
             use_cmd_wake   <= 1'b0;
             seq.pm_block   <= 1'b1;
+          end else if (start_window) begin
+            sequence_state <= SQ_WIN_PAY;
+            seq.pm_block   <= 1'b1;
+            seq.ref_payoff <= 1'b1;
           end else if (!directed && $urandom_range(6000) == 0) begin
             sequence_state <= SQ_FW_WAKE;
             use_cmd_wake   <= $urandom_range(1) == 0;
@@ -366,6 +377,23 @@ module tb_refresh;
             sequence_state <= SQ_CHG_PARK;
             seq_owns_sr    <= 1'b1;
             seq_left       <= $urandom_range(300, 10);
+          end
+        end
+        // A window pays the debt down, then holds refresh as the grant does
+        SQ_WIN_PAY: begin
+          if (seq.ref_paid) begin
+            sequence_state <= SQ_WIN_HOLD;
+            seq.ref_payoff <= 1'b0;
+            seq.ref_hold   <= 1'b1;
+            seq_left       <= window_hold;
+          end
+        end
+        SQ_WIN_HOLD: begin
+          if (seq_left > 0) seq_left <= seq_left - 1;
+          else begin
+            sequence_state <= SQ_NONE;
+            seq.ref_hold   <= 1'b0;
+            seq.pm_block   <= 1'b0;
           end
         end
         SQ_CHG_PARK: begin
@@ -636,7 +664,7 @@ module tb_refresh;
       `FAIL_IF(int'(dut.debt_q) != debt, $sformatf("design debt %0d, model %0d", dut.debt_q, debt))
 
       // Pull-in reaches its floor on a long idle stretch with the bank eager
-      if (idle && pwr == PWR_ACTIVE && !lazy && pd_idle == 0 && !sr_enable) begin
+      if (idle && pwr == PWR_ACTIVE && !lazy && pd_idle == 0 && !sr_enable && !win_checks) begin
         settle <= settle + 1;
         if (pullin_settle != 0 && settle == pullin_settle) begin
           count_pullin++;
@@ -758,7 +786,7 @@ module tb_refresh;
 
       // Only urgent refresh is raised while the sequencer blocks, catch-up aside
       pm_block_q <= seq.pm_block;
-      if (refr.ref_req && !ref_req_q && pm_block_q && !catchup_q) begin
+      if (refr.ref_req && !ref_req_q && pm_block_q && !catchup_q && !seq.ref_payoff) begin
         `FAIL_IF(!refr.ref_urgent, "non-urgent refresh raised while the sequencer blocks")
         if (refr.ref_urgent) count_blocked++;
       end
@@ -769,12 +797,13 @@ module tb_refresh;
       ref_enable_q <= seq.ref_enable;
       if (ref_enable_q && ref_req_q && !ref_ack_q && !refr.ref_req) begin
         count_withdrawn++;
-        `FAIL_IF(!seq.pm_block || refr.ref_urgent || (seq.ref_catchup && refr.ref_all),
-                 "refresh request withdrawn outside a block, or urgent or catch-up")
+        `FAIL_IF(
+            !(seq.pm_block || seq.ref_hold) || (!seq.ref_hold && (refr.ref_urgent || ((seq.ref_catchup || seq.ref_payoff) && refr.ref_all))),
+            "refresh request withdrawn outside a block, or urgent or catch-up")
       end
       if (refr.ref_ack && seq.pm_block) begin
         count_blocked_acks++;
-        `FAIL_IF(!refr.ref_urgent && !(seq.ref_catchup && refr.ref_all),
+        `FAIL_IF(!refr.ref_urgent && !((seq.ref_catchup || seq.ref_payoff) && refr.ref_all),
                  $sformatf("non-urgent %s issued while the sequencer blocks",
                            refr.ref_all ? "REFAB" : "REFPB"))
       end
@@ -901,6 +930,143 @@ module tb_refresh;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Training window levels
+  // ---------------------------------------------------------------------------
+  // The levels of the specification, with plain divides: a release allowance
+  // Ar, a window allowance Aw, the grant level max(U - Ar - Aw, 7 - PULLIN)
+  // and the revoke level U - Ar, with U the all-bank urgent level
+  int          win_urgent;
+  int          win_grant_level;
+  int          win_revoke_level;
+  int          win_longest;
+  int unsigned win_hold_age;
+  int unsigned win_stall;
+  int unsigned count_win_cases;
+  int unsigned count_win_paydown;
+  int unsigned count_win_revoke;
+
+  always @(posedge clk) begin
+    if (!rst_n || !win_checks) begin
+      win_hold_age <= 0;
+      win_stall    <= 0;
+    end else if (seq.ref_enable) begin
+      if (seq.ref_revoke) count_win_revoke++;
+      `FAIL_IF(seq.ref_revoke != (debt >= win_revoke_level),
+               $sformatf("revoke flag %0d at debt %0d, revoke level %0d", seq.ref_revoke, debt,
+                         win_revoke_level))
+
+      // Pay-down: REFAB only, none raised at or below the grant level unless
+      // urgent, and done as soon as the debt is there with nothing standing
+      if (seq.ref_payoff) begin
+        if (refr.ref_req && !ref_req_q) begin
+          count_win_paydown++;
+          `FAIL_IF(!refr.ref_all || (debt_seen <= win_grant_level && !refr.ref_urgent),
+                   $sformatf("pay-down refresh raised at debt %0d, grant level %0d", debt_seen,
+                             win_grant_level))
+        end
+        if (seq.ref_paid) begin
+          `FAIL_IF(debt > win_grant_level || refr.ref_req,
+                   $sformatf("paid at debt %0d, grant level %0d", debt, win_grant_level))
+        end else begin
+          `FAIL_IF(debt <= win_grant_level && !refr.ref_req, $sformatf(
+                   "not paid at debt %0d, grant level %0d", debt, win_grant_level))
+        end
+        win_stall <= (!seq.ref_paid && !refr.ref_req) ? win_stall + 1 : 0;
+        `FAIL_IF(win_stall > 3, "pay-down not refreshing")
+      end
+
+      // Hold: nothing raised, no revoke for refresh before the longest window
+      // ends, and the debt back within the urgent level once the release
+      // limit and the reload have passed
+      if (seq.ref_hold) begin
+        win_hold_age <= win_hold_age + 1;
+        `FAIL_IF(refr.ref_req || refr.ref_ack, "refresh requested while held")
+        if (win_hold_age + 1 < win_longest)
+          `FAIL_IF(seq.ref_revoke, $sformatf(
+                   "revoke for refresh %0d cycles into a window of %0d", win_hold_age, win_longest))
+        if (sequence_state == SQ_WIN_HOLD && seq_left == 0)
+          `FAIL_IF(debt > win_urgent, $sformatf(
+                   "debt %0d above the urgent level %0d at the end of a window", debt, win_urgent))
+      end else begin
+        win_hold_age <= 0;
+      end
+    end
+  end
+
+  task automatic window_case(input int index);
+    int unsigned power;
+    int          release_allowance;
+    int          window_allowance;
+    int          longest;
+    int          release_limit;
+    int          tries;
+    int unsigned n;
+
+    repeat (2) @(negedge clk);
+    pick_config(index);
+    power = 1;
+    while (power * 2 <= interval) power = power * 2;
+    win_urgent = urgent_level(1'b1);
+
+    // Registers that leave room for a window, as firmware must choose them
+    tries      = 0;
+    do begin
+      longest           = $urandom_range(1024, 8);
+      release_limit     = $urandom_range(200, 0);
+      release_allowance = (release_limit + 32) / power + 1;
+      window_allowance  = longest / power + 2;
+      tries++;
+    end while (win_urgent - release_allowance - window_allowance < 7 - pullin && tries < 100);
+    if (tries >= 100) begin
+      longest           = 8;
+      release_limit     = 0;
+      release_allowance = 32 / power + 1;
+      window_allowance  = 8 / power + 2;
+    end
+    cfg.gcfg.trn_longest = 16'(longest);
+    cfg.gcfg.trn_release = 16'(release_limit);
+    win_longest          = longest;
+    win_revoke_level     = win_urgent - release_allowance;
+    win_grant_level      = win_urgent - release_allowance - window_allowance;
+    if (win_grant_level < 7 - pullin) win_grant_level = 7 - pullin;
+    window_hold = longest + release_limit + 31;
+    $display(
+        "window case %0d: longest %0d, release %0d, urgent %0d, grant level %0d, revoke level %0d",
+        index, longest, release_limit, win_urgent, win_grant_level, win_revoke_level);
+
+    directed    = 1'b1;
+    hold_pullin = 1'b1;
+    win_checks  = 1'b1;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Pull-in is held back, so the debt climbs to the urgent level
+    n = 0;
+    @(negedge clk);
+    while (n < 200000 && debt < win_urgent - 1) begin
+      @(negedge clk);
+      n++;
+    end
+    `FAIL_IF(debt < win_urgent - 1, $sformatf("window case %0d: debt stayed at %0d", index, debt))
+    start_window = 1'b1;
+    @(negedge clk);
+    start_window = 1'b0;
+    n            = 0;
+    while (n < 200000 && (sequence_state != SQ_NONE || seq.pm_block)) begin
+      @(negedge clk);
+      n++;
+    end
+    `FAIL_IF(n >= 200000, $sformatf("window case %0d never ended", index))
+    count_win_cases++;
+
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    directed    = 1'b0;
+    hold_pullin = 1'b0;
+    win_checks  = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -929,6 +1095,12 @@ module tb_refresh;
     count_withdrawn    = 0;
     count_blocked_acks = 0;
     count_directed     = 0;
+    count_win_cases    = 0;
+    count_win_paydown  = 0;
+    count_win_revoke   = 0;
+    win_checks         = 1'b0;
+    start_window       = 1'b0;
+    window_hold        = 0;
     directed           = 1'b0;
     hold_pullin        = 1'b0;
     start_change       = 1'b0;
@@ -980,6 +1152,14 @@ module tb_refresh;
         || count_pullin == 0 || count_urgent == 0 || count_blocked == 0
         || count_level_checks == 0 || count_entry_checks == 0,
         "a scenario was never reached")
+
+    // Window pay-down and hold at every rate, per-bank and all-bank
+    $display("%0d checks passed before the window cases", passed);
+    for (int index = 0; index < 14; index++) window_case(index);
+    $display("windows %0d, pay-down refreshes %0d, revoke samples %0d", count_win_cases,
+             count_win_paydown, count_win_revoke);
+    `FAIL_IF(count_win_cases != 14 || count_win_paydown == 0 || count_win_revoke == 0,
+             "a window scenario was never reached")
 
     finish_test();
   end
