@@ -63,7 +63,8 @@ module lx_bank
     else if (hold_count != '0) hold_count <= hold_count - HOLD_W'(1'b1);
   end
 
-  assign hold_off = hold_count != '0;
+  // A training window holds every command
+  assign hold_off = (hold_count != '0) || seq.trn_hold;
 
   // ---------------------------------------------------------------------------
   // Bank machines
@@ -238,6 +239,7 @@ module lx_bank
       .clk               (clk),
       .rst_n             (rst_n),
       .hold_off          (hold_off),
+      .queue_hold        (seq.trn_stop),
       .want_long         (want_long),
       .want_pre          (want_pre),
       .long_cmd          (long_cmd),
@@ -382,8 +384,30 @@ module lx_bank
   );
 
   // ---------------------------------------------------------------------------
+  // Quiet channel
+  // ---------------------------------------------------------------------------
+  // Every rule allows every command at the first CK of this cycle
+  logic quiet_now;
+  logic quiet_q;
+
+  always_comb begin
+    quiet_now = prea_now[0] && allbank_now[0] && mrr_now[0] && srx_now[0] && pde_now[0]
+        && pdx_now[0];
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      quiet_now = quiet_now && act_now[b][0] && rd_now[b][0] && wr_now[b][0] && wrm_now[b][0]
+          && pre_now[b][0] && refpb_now[b][0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) quiet_q <= 1'b0;
+    else quiet_q <= quiet_now;
+  end
+
+  // ---------------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------------
+  assign seq.trn_quiet     = quiet_q;
   assign seq.cmd_ack       = seq_ack;
   assign seq.pwr_state     = pwr;
   assign refr.ref_ack      = ref_ack;

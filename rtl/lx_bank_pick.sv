@@ -9,6 +9,9 @@ module lx_bank_pick
     input logic rst_n,
     input logic hold_off,
 
+    // Queued work is held, sequence, refresh and power commands are not
+    input logic queue_hold,
+
     // Bank proposals
     input logic    [NUM_BANKS-1:0]             want_long,
     input logic    [NUM_BANKS-1:0]             want_pre,
@@ -282,7 +285,8 @@ module lx_bank_pick
         CMD_RD:  long_ready[b] = rd_ready[b];
         default: long_ready[b] = long_cmd[b].masked ? wrm_ready[b] : wr_ready[b];
       endcase
-      long_ready[b]  = long_ready[b] && want_long[b] && !busy_bank[b] && pwr_active && !hold_off;
+      long_ready[b] = long_ready[b] && want_long[b] && !busy_bank[b] && pwr_active && !hold_off
+          && !queue_hold;
       short_ready[b] = want_pre[b] && pre_ready[b] && !busy_bank[b] && pwr_active && !hold_off;
     end
     long_ready[CHAN]  = chan_long_want && chan_long_ready && !busy_chan && !hold_off;

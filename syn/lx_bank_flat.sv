@@ -22,6 +22,9 @@ module lx_bank_flat
     input  logic               counters_clear,
     output lx_pwr_e            pwr_state,
     input  logic               ref_enable,
+    input  logic               trn_stop,
+    input  logic               trn_hold,
+    output logic               trn_quiet,
 
     // Scheduler candidates
     input  logic     [NUM_BANKS-1:0]                cand_valid,
@@ -67,6 +70,9 @@ module lx_bank_flat
   assign seq.counters_clear   = counters_clear;
   assign pwr_state            = seq.pwr_state;
   assign seq.ref_enable       = ref_enable;
+  assign seq.trn_stop         = trn_stop;
+  assign seq.trn_hold         = trn_hold;
+  assign trn_quiet            = seq.trn_quiet;
 
   assign cand.cand_valid      = cand_valid;
   assign cand.best            = best;

@@ -1696,6 +1696,8 @@ module tb_bank;
     cfg.timing         = timing_a();
     seq.ref_enable     = 1'b1;
     seq.counters_clear = 1'b0;
+    seq.trn_stop       = 1'b0;
+    seq.trn_hold       = 1'b0;
     refr.pd_req        = 1'b0;
     refr.sr_req        = 1'b0;
     refr.wake_req      = 1'b0;
