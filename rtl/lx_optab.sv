@@ -20,6 +20,12 @@ module lx_optab
     output logic                    pready,
     output logic                    pslverr,
 
+    // Training engine table writes, ready while the window is granted
+    input  logic                 trn_tab_valid_i,
+    output logic                 trn_tab_ready_o,
+    input  logic [DLY_IDX_W-1:0] trn_tab_idx_i,
+    input  logic [   CODE_W-1:0] trn_tab_code_i,
+
     input  logic    [1:0] role_i,
     input  lx_evt_t       evt_i,
     output logic          irq_event_o,
@@ -120,6 +126,10 @@ module lx_optab
       .wmask_i     (wmask[TAB_DATA_W-1:0]),
       .hit_o       (tab_hit),
       .rdata_o     (tab_rdata),
+      .trn_write_i (trn_tab_valid_i && seq.trn_grant),
+      .trn_point_i (seq.cur_point),
+      .trn_idx_i   (trn_tab_idx_i),
+      .trn_code_i  (trn_tab_code_i),
       .view_point_i(seq.tab_point),
       .view_o      (seq.tab),
       .load_i      (seq.load_req),
@@ -129,7 +139,8 @@ module lx_optab
       .load_codes_o(load_codes)
   );
 
-  assign cfg.timing = active;
+  assign cfg.timing      = active;
+  assign trn_tab_ready_o = seq.trn_grant;
 
   // ---------------------------------------------------------------------------
   // Delay-code port
@@ -142,26 +153,29 @@ module lx_optab
   logic [   CODE_W-1:0] dly_rdata;
 
   lx_optab_dly u_dly (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .load_i      (seq.load_req),
-      .load_point_i(seq.load_point),
-      .code_point_o(code_point),
-      .codes_i     (load_codes),
-      .ca_done_o   (seq.load_ca_done),
-      .load_done_o (seq.load_done),
-      .fw_go_i     (dly_go),
-      .fw_write_i  (dly_write),
-      .fw_idx_i    (dly_idx),
-      .fw_wdata_i  (dly_wdata),
-      .fw_busy_o   (dly_busy),
-      .fw_rdata_o  (dly_rdata),
-      .dly_req_o   (dly.req),
-      .dly_we_o    (dly.we),
-      .dly_idx_o   (dly.idx),
-      .dly_wdata_o (dly.wdata),
-      .dly_ack_i   (dly.ack),
-      .dly_rdata_i (dly.rdata)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load_i       (seq.load_req),
+      .load_point_i (seq.load_point),
+      .code_point_o (code_point),
+      .codes_i      (load_codes),
+      .ca_done_o    (seq.load_ca_done),
+      .load_done_o  (seq.load_done),
+      .reload_ca_i  (seq.dly_reload_ca),
+      .reload_rest_i(seq.dly_reload_rest),
+      .fw_hold_i    (seq.dly_hold),
+      .fw_go_i      (dly_go),
+      .fw_write_i   (dly_write),
+      .fw_idx_i     (dly_idx),
+      .fw_wdata_i   (dly_wdata),
+      .fw_busy_o    (dly_busy),
+      .fw_rdata_o   (dly_rdata),
+      .dly_req_o    (dly.req),
+      .dly_we_o     (dly.we),
+      .dly_idx_o    (dly.idx),
+      .dly_wdata_o  (dly.wdata),
+      .dly_ack_i    (dly.ack),
+      .dly_rdata_i  (dly.rdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -194,6 +208,7 @@ module lx_optab
       .last_cause_i (seq.last_cause),
       .last_target_i(seq.last_target),
       .pwr_state_i  (seq.pwr_state),
+      .trn_grant_i  (seq.trn_grant),
       .gcfg_o       (gcfg),
       .irq_event_o  (irq_event_o),
       .irq_error_o  (irq_error_o),
@@ -211,6 +226,7 @@ module lx_optab
       .dly_rdata_i  (dly_rdata)
   );
 
-  assign cfg.gcfg = gcfg;
+  assign cfg.gcfg     = gcfg;
+  assign seq.dly_busy = dly_busy;
 
 endmodule

@@ -33,6 +33,7 @@ module lx_optab_regs
     input  lx_cause_e                     last_cause_i,
     input  logic            [POINT_W-1:0] last_target_i,
     input  lx_pwr_e                       pwr_state_i,
+    input  logic                          trn_grant_i,
     output lx_gcfg_t                      gcfg_o,
     output logic                          irq_event_o,
     output logic                          irq_error_o,
@@ -55,7 +56,7 @@ module lx_optab_regs
   // ---------------------------------------------------------------------------
   // Read-write register file
   // ---------------------------------------------------------------------------
-  localparam int NUM_RW = 19;
+  localparam int NUM_RW = 22;
   localparam int RW_INIT = 0;
   localparam int RW_ADDRMAP = 1;
   localparam int RW_QUEUE = 2;
@@ -75,6 +76,9 @@ module lx_optab_regs
   localparam int RW_TO_PEER = 16;
   localparam int RW_EVENT_MASK = 17;
   localparam int RW_ERROR_MASK = 18;
+  localparam int RW_TRNCTL = 19;
+  localparam int RW_TRN_LONGEST = 20;
+  localparam int RW_TRN_RELEASE = 21;
 
   localparam logic [APB_ADDR_W-1:0] RW_ADDR[NUM_RW] = '{
       REG_INIT,
@@ -95,7 +99,10 @@ module lx_optab_regs
       REG_TO_HS,
       REG_TO_PEER,
       REG_IRQ_EVENT_MASK,
-      REG_IRQ_ERROR_MASK
+      REG_IRQ_ERROR_MASK,
+      REG_TRNCTL,
+      REG_TRN_LONGEST,
+      REG_TRN_RELEASE
   };
 
   localparam logic [APB_DATA_W-1:0] RW_MASK[NUM_RW] = '{
@@ -117,7 +124,10 @@ module lx_optab_regs
       32'h000f_ffff,
       32'h000f_ffff,
       32'h0000_00ff,
-      32'hffff_ff00
+      32'hffff_ff00,
+      32'h0000_0003,
+      32'h0000_ffff,
+      32'h0000_ffff
   };
 
   localparam logic [APB_DATA_W-1:0] RW_RESET[NUM_RW] = '{
@@ -139,14 +149,17 @@ module lx_optab_regs
       32'h0000_0000,
       32'h0000_0000,
       32'h0000_0000,
-      32'h0000_0000
+      32'h0000_0000,
+      32'h0000_0000,
+      32'h0000_0100,
+      32'h0000_0040
   };
 
   localparam int GO_BIT = 31;
   localparam int START_BIT = 8;
   localparam int MR_READ_BIT = 16;
   localparam int DLY_WRITE_BIT = 16;
-  localparam logic [APB_DATA_W-1:0] STATUS_BITS = 32'h001f_ff0f;
+  localparam logic [APB_DATA_W-1:0] STATUS_BITS = 32'h003f_ff0f;
 
   logic [    NUM_RW-1:0][APB_DATA_W-1:0] rw;
   logic [    NUM_RW-1:0]                 rw_write;
@@ -237,6 +250,7 @@ module lx_optab_regs
     status_set[ST_PEER_TIMEOUT]  = evt_i.peer_timeout;
     status_set[ST_FATAL]         = evt_i.fatal;
     status_set[ST_DONE_LATE]     = evt_i.done_late;
+    status_set[ST_TRN_TIMEOUT]   = evt_i.trn_timeout;
     status_clear                 = (write_i && addr_i == REG_IRQ_STATUS) ? (wdata_i & wmask_i) : '0;
   end
 
@@ -281,7 +295,8 @@ module lx_optab_regs
   logic [APB_DATA_W-1:0] dvfs_word;
 
   assign state_word = {
-    19'd0,
+    18'd0,
+    trn_grant_i,
     role_i,
     init_busy_i,
     mr_busy,
@@ -348,6 +363,10 @@ module lx_optab_regs
     gcfg_o.to_drain     = rw[RW_TO_DRAIN][19:0];
     gcfg_o.to_handshake = rw[RW_TO_HS][19:0];
     gcfg_o.to_peer      = rw[RW_TO_PEER][19:0];
+    gcfg_o.trn_win_en   = rw[RW_TRNCTL][0];
+    gcfg_o.trn_post_en  = rw[RW_TRNCTL][1];
+    gcfg_o.trn_longest  = rw[RW_TRN_LONGEST][15:0];
+    gcfg_o.trn_release  = rw[RW_TRN_RELEASE][15:0];
   end
 
 endmodule

@@ -19,6 +19,12 @@ module lx_optab_tab
     output logic                  hit_o,
     output logic [APB_DATA_W-1:0] rdata_o,
 
+    // Training engine write of one delay code of a point
+    input logic                 trn_write_i,
+    input logic [  POINT_W-1:0] trn_point_i,
+    input logic [DLY_IDX_W-1:0] trn_idx_i,
+    input logic [   CODE_W-1:0] trn_code_i,
+
     // Sequencer view and load
     input  logic       [POINT_W-1:0]             view_point_i,
     output lx_point_t                            view_o,
@@ -147,11 +153,20 @@ module lx_optab_tab
   assign rdata_o = current;
   assign merged  = (current[TAB_DATA_W-1:0] & ~wmask_i) | (wdata_i & wmask_i);
 
+  // An APB write takes effect in its access cycle and completes in the next,
+  // so an engine write of the same code in the access cycle is the earlier
+  // of the two and gives way. In the completion cycle the engine's is later.
+  logic apb_same_code;
+
+  assign apb_same_code = write_i && wmask_i[0] && (point_i == trn_point_i) &&
+      (word_i == W_DLY + WORD_W'(trn_idx_i));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shadow <= '0;
-    end else if (write_i) begin
-      shadow[point_i] <= word_write(shadow[point_i], word_i, merged);
+    end else begin
+      if (write_i) shadow[point_i] <= word_write(shadow[point_i], word_i, merged);
+      if (trn_write_i && !apb_same_code) shadow[trn_point_i].dly[trn_idx_i] <= trn_code_i;
     end
   end
 

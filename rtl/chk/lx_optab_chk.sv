@@ -27,6 +27,21 @@ module lx_optab_chk
     input logic               load_done,
     input logic               fw_mr_req,
     input logic               fw_mr_busy,
+    input logic               trn_grant,
+    input logic [POINT_W-1:0] cur_point,
+    input logic               reload_ca,
+    input logic               reload_rest,
+    input logic               load_ca_done,
+    input logic               dly_hold,
+    input logic               dly_fw,
+
+    // Engine table writes and the codes of the active point
+    input logic                             tab_valid,
+    input logic                             tab_ready,
+    input logic [DLY_IDX_W-1:0]             tab_idx,
+    input logic [   CODE_W-1:0]             tab_code,
+    input logic [  NUM_DLY-1:0][CODE_W-1:0] active_codes,
+    input logic                             apb_same_code,
 
     // Delay-code port
     input logic                 dly_req,
@@ -108,16 +123,51 @@ module lx_optab_chk
   // Load and delay codes
   // ---------------------------------------------------------------------------
   logic load_open;
+  logic ca_open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) load_open <= 1'b0;
-    else if (load_req) load_open <= 1'b1;
+    else if (load_req || reload_rest) load_open <= 1'b1;
     else if (load_done) load_open <= 1'b0;
+    if (!rst_n) ca_open <= 1'b0;
+    else if (load_req || reload_ca) ca_open <= 1'b1;
+    else if (load_ca_done) ca_open <= 1'b0;
   end
 
   a_load_done :
   assert property (@(posedge clk) disable iff (!rst_n) load_done |-> load_open)
   else $error("load done with no load requested");
+
+  a_ca_done :
+  assert property (@(posedge clk) disable iff (!rst_n) load_ca_done |-> ca_open)
+  else $error("CA codes done with no load or reload requested");
+
+  // A firmware code access never starts while a window holds it
+  a_dly_held :
+  assert property (@(posedge clk) disable iff (!rst_n) dly_hold |-> !dly_fw)
+  else $error("firmware code access started while held");
+
+  // ---------------------------------------------------------------------------
+  // Engine table writes
+  // ---------------------------------------------------------------------------
+  a_tab_ready_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) tab_ready == trn_grant)
+  else $error("table write ready differs from the grant");
+
+  a_tab_ready_reset :
+  assert property (@(posedge clk) !unit_rst_n |=> !tab_ready)
+  else $error("table write ready high in or just after reset");
+
+  // An accepted code is in the active point's table in the next cycle,
+  // unless an APB write of that code took effect in the same cycle
+  a_tab_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tab_valid && tab_ready && !apb_same_code |=> active_codes[$past(
+      tab_idx
+  )] == $past(
+      tab_code
+  ))
+  else $error("engine code not written into the active point's table");
 
   a_dly_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -170,6 +220,19 @@ bind lx_optab lx_optab_chk u_lx_optab_chk (
     .load_done    (seq.load_done),
     .fw_mr_req    (seq.fw_mr_req),
     .fw_mr_busy   (seq.fw_mr_busy),
+    .trn_grant    (seq.trn_grant),
+    .cur_point    (seq.cur_point),
+    .reload_ca    (seq.dly_reload_ca),
+    .reload_rest  (seq.dly_reload_rest),
+    .load_ca_done (seq.load_ca_done),
+    .dly_hold     (seq.dly_hold),
+    .dly_fw       (u_dly.fw_start),
+    .tab_valid    (trn_tab_valid_i),
+    .tab_ready    (trn_tab_ready_o),
+    .tab_idx      (trn_tab_idx_i),
+    .tab_code     (trn_tab_code_i),
+    .active_codes (u_tab.shadow[seq.cur_point].dly),
+    .apb_same_code(u_tab.apb_same_code),
     .dly_req      (dly.req),
     .dly_we       (dly.we),
     .dly_idx      (dly.idx),

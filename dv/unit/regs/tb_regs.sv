@@ -69,31 +69,39 @@ module tb_regs;
   lx_evt_t                  evt;
   logic                     irq_event;
   logic                     irq_error;
+  logic                     trn_tab_valid;
+  logic                     trn_tab_ready;
+  logic    [ DLY_IDX_W-1:0] trn_tab_idx;
+  logic    [    CODE_W-1:0] trn_tab_code;
 
   lx_cfg_if cfg ();
   lx_seq_if seq ();
   lx_dly_if dly ();
 
   lx_optab dut (
-      .clk        (clk),
-      .rst_in_n   (rst_n),
-      .paddr      (paddr),
-      .psel       (psel),
-      .penable    (penable),
-      .pwrite     (pwrite),
-      .pwdata     (pwdata),
-      .pstrb      (pstrb),
-      .pprot      (3'b000),
-      .prdata     (prdata),
-      .pready     (pready),
-      .pslverr    (pslverr),
-      .role_i     (role),
-      .evt_i      (evt),
-      .irq_event_o(irq_event),
-      .irq_error_o(irq_error),
-      .cfg        (cfg),
-      .seq        (seq),
-      .dly        (dly)
+      .clk            (clk),
+      .rst_in_n       (rst_n),
+      .paddr          (paddr),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pprot          (3'b000),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .trn_tab_valid_i(trn_tab_valid),
+      .trn_tab_ready_o(trn_tab_ready),
+      .trn_tab_idx_i  (trn_tab_idx),
+      .trn_tab_code_i (trn_tab_code),
+      .role_i         (role),
+      .evt_i          (evt),
+      .irq_event_o    (irq_event),
+      .irq_error_o    (irq_error),
+      .cfg            (cfg),
+      .seq            (seq),
+      .dly            (dly)
   );
 
   // Delay codes of the PHY, acknowledged a cycle after the request
@@ -975,7 +983,7 @@ module tb_regs;
     int unsigned earlier;
     int unsigned later;
     bit          error;
-    bad = '{32'h074, 32'h100, 32'h3fc, 32'h4d4, 32'h4dc, 32'h5dc, 32'h800, 32'hffc, 32'h011};
+    bad = '{32'h080, 32'h100, 32'h3fc, 32'h4d4, 32'h4dc, 32'h5dc, 32'h800, 32'hffc, 32'h011};
     read_reg(hv("LX_REG_QUEUE"), earlier);
     foreach (bad[i]) begin
       write_reg(hv("LX_REG_IRQ_STATUS"), 32'hffff_ffff);
@@ -1019,6 +1027,198 @@ module tb_regs;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Training engine hooks
+  // ---------------------------------------------------------------------------
+  // Code of point p and index i as read over APB
+  task automatic read_code(input int point, input int index, output int unsigned code);
+    read_reg(hv($sformatf("LX_TAB(%0d)", point)) + hv($sformatf("LX_TAB_DLY(%0d)", index)), code);
+  endtask
+
+  task automatic engine_write(input int index, input logic [7:0] code);
+    @(negedge clk);
+    trn_tab_valid = 1'b1;
+    trn_tab_idx   = 3'(index);
+    trn_tab_code  = code;
+    @(negedge clk);
+    trn_tab_valid = 1'b0;
+  endtask
+
+  // An APB write of a code and an engine write of the same code, the engine's
+  // offset cycles after the APB access cycle. The APB write completes one
+  // cycle after its access, and the later of the two holds, the engine's
+  // in a tie.
+  task automatic write_race(input string what, input int offset, input int index);
+    int unsigned       word;
+    logic        [7:0] apb_code;
+    logic        [7:0] trn_code;
+    apb_code = 8'($urandom);
+    trn_code = ~apb_code;
+    fork
+      write_reg(hv("LX_TAB(1)") + hv($sformatf("LX_TAB_DLY(%0d)", index)), apb_code);
+      begin
+        @(posedge clk iff (psel && !penable));
+        repeat (offset) @(posedge clk);
+        engine_write(index, trn_code);
+      end
+    join
+    cycles(2);
+    read_code(1, index, word);
+    check(word == ((offset >= 1) ? trn_code : apb_code), $sformatf(
+          "%s: code %02h, APB wrote %02h, engine %02h", what, word, apb_code, trn_code));
+  endtask
+
+  task automatic check_training();
+    int unsigned word;
+    int unsigned back;
+    int unsigned saved      [NUM_DLY];
+    lx_point_t   t;
+    string       expected   [      $];
+    int          earlier;
+    int          ca_earlier;
+
+    // Constants and reset values
+    check(hv("LX_REG_TRNCTL") == REG_TRNCTL && hv("LX_REG_TRN_LONGEST") == REG_TRN_LONGEST && hv(
+          "LX_REG_TRN_RELEASE") == REG_TRN_RELEASE, "window register addresses");
+    check(hv("LX_IRQ_TRN_TIMEOUT") == (1 << ST_TRN_TIMEOUT), "TRN_TIMEOUT bit");
+    check(mask_of("LX_TRN_LONGEST") == 32'h0000_ffff && mask_of("LX_TRN_RELEASE") == 32'h0000_ffff,
+          "window register widths");
+    read_reg(hv("LX_REG_TRNCTL"), word);
+    check(word == 0 && !cfg.gcfg.trn_win_en && !cfg.gcfg.trn_post_en, "TRNCTL reset");
+    read_reg(hv("LX_REG_TRN_LONGEST"), word);
+    check(field_get("LX_TRN_LONGEST", word) == hv("LX_TRN_LONGEST_RESET"
+          ) && cfg.gcfg.trn_longest == 16'(hv("LX_TRN_LONGEST_RESET")), "TRN_LONGEST reset");
+    read_reg(hv("LX_REG_TRN_RELEASE"), word);
+    check(field_get("LX_TRN_RELEASE", word) == hv("LX_TRN_RELEASE_RESET"
+          ) && cfg.gcfg.trn_release == 16'(hv("LX_TRN_RELEASE_RESET")), "TRN_RELEASE reset");
+
+    // Fields, read back and configuration
+    for (int round = 0; round < FIELD_ROUNDS; round++) begin
+      word = (round == 0) ? 32'hffff_ffff : $urandom;
+      write_reg(hv("LX_REG_TRNCTL"), word);
+      read_reg(hv("LX_REG_TRNCTL"), back);
+      check(back == (word & (mask_of("LX_TRNCTL_WIN_EN") | mask_of("LX_TRNCTL_POST_EN"
+            ))) && cfg.gcfg.trn_win_en == field_get("LX_TRNCTL_WIN_EN", word
+            ) && cfg.gcfg.trn_post_en == field_get("LX_TRNCTL_POST_EN", word), $sformatf(
+            "TRNCTL 0x%08h read 0x%08h", word, back));
+      write_reg(hv("LX_REG_TRN_LONGEST"), word);
+      read_reg(hv("LX_REG_TRN_LONGEST"), back);
+      check(back == (word & mask_of("LX_TRN_LONGEST")) && cfg.gcfg.trn_longest == 16'(field_get(
+            "LX_TRN_LONGEST", word)), "TRN_LONGEST field");
+      write_reg(hv("LX_REG_TRN_RELEASE"), ~word);
+      read_reg(hv("LX_REG_TRN_RELEASE"), back);
+      check(back == (~word & mask_of("LX_TRN_RELEASE")) && cfg.gcfg.trn_release == 16'(field_get(
+            "LX_TRN_RELEASE", ~word)), "TRN_RELEASE field");
+    end
+    write_reg(hv("LX_REG_TRNCTL"), 0);
+
+    // Grant status and the timeout bit with its interrupt
+    for (int round = 0; round < 4; round++) begin
+      seq.trn_grant = 1'(round);
+      read_reg(hv("LX_REG_STATE"), word);
+      check(field_get("LX_STATE_TRN_GRANT", word) == seq.trn_grant, "STATE.TRN_GRANT");
+    end
+    seq.trn_grant = 1'b0;
+    write_reg(hv("LX_REG_IRQ_STATUS"), 32'hffff_ffff);
+    write_reg(hv("LX_REG_IRQ_ERROR_MASK"), hv("LX_IRQ_TRN_TIMEOUT"));
+    @(negedge clk);
+    evt.trn_timeout = 1'b1;
+    @(negedge clk);
+    evt = '0;
+    read_reg(hv("LX_REG_IRQ_STATUS"), word);
+    check(word == hv("LX_IRQ_TRN_TIMEOUT") && irq_error && !irq_event, "TRN_TIMEOUT status");
+    write_reg(hv("LX_REG_IRQ_STATUS"), word);
+    read_reg(hv("LX_REG_IRQ_STATUS"), word);
+    check(word == 0 && !irq_error, "TRN_TIMEOUT not cleared");
+    write_reg(hv("LX_REG_IRQ_ERROR_MASK"), 0);
+
+    // Table writes only while granted, into the active point's table
+    seq.cur_point = 2'd1;
+    for (int i = 0; i < NUM_DLY; i++) read_code(1, i, saved[i]);
+    engine_write(3, 8'h5a);
+    check(!trn_tab_ready, "table write ready with no grant");
+    read_code(1, 3, word);
+    check(word == saved[3], "engine code written with no grant");
+    seq.trn_grant = 1'b1;
+    #1;
+    check(trn_tab_ready, "table write ready not high in a window");
+    for (int i = 0; i < NUM_DLY; i++) begin
+      engine_write(i, 8'(8'h30 + i));
+      read_code(1, i, word);
+      check(word == 8'h30 + i, $sformatf("engine code %0d not in the active table", i));
+    end
+    read_code(0, 3, word);
+    read_code(2, 3, back);
+    check(word != 8'h33 && back != 8'h33, "engine code written into another table");
+
+    // An APB write meeting an engine write of the same code
+    write_race("engine write in the APB access cycle", 0, 2);
+    write_race("engine write as the APB write completes", 1, 5);
+    write_race("engine write after the APB write", 2, 6);
+    fork
+      write_reg(hv("LX_TAB(1)") + hv("LX_TAB_DLY(0)"), 8'hc1);
+      begin
+        @(posedge clk iff (psel && !penable));
+        engine_write(7, 8'h7e);
+      end
+    join
+    read_code(1, 0, word);
+    read_code(1, 7, back);
+    check(word == 8'hc1 && back == 8'h7e, "APB and engine writes of two codes in one cycle");
+    seq.trn_grant = 1'b0;
+
+    // Reload: the CA pair, then the other six, from the active point with the
+    // timing set left as it is
+    write_reg(hv("LX_TAB(1)") + hv("LX_TAB_T_RCD"), 12'h5ab);
+    seq.tab_point = 2'd1;
+    #1;
+    t = seq.tab;
+    dly_log.delete();
+    earlier     = load_dones;
+    ca_earlier  = ca_dones;
+    codes_at_ca = -1;
+    push_load_order(expected, t);
+    seq.load_point = 2'd1;
+    @(negedge clk);
+    seq.dly_reload_ca = 1'b1;
+    @(negedge clk);
+    seq.dly_reload_ca = 1'b0;
+    cycles(12);
+    check(ca_dones == ca_earlier + 1 && load_dones == earlier && dly_log.size() == 2, $sformatf(
+          "CA reload: %0d CA done, %0d done, %0d codes",
+          ca_dones - ca_earlier,
+          load_dones - earlier,
+          dly_log.size()
+          ));
+    @(negedge clk);
+    seq.dly_reload_rest = 1'b1;
+    @(negedge clk);
+    seq.dly_reload_rest = 1'b0;
+    cycles(20);
+    check(load_dones == earlier + 1 && ca_dones == ca_earlier + 1, "rest reload done");
+    if (dly_log != expected) begin
+      fail("delay codes of a reload");
+      $display("  expected %p", expected);
+      $display("  seen     %p", dly_log);
+    end else begin
+      passed++;
+    end
+    check(cfg.timing.t_rcd != 12'h5ab, "timing set loaded by a reload");
+
+    // A firmware code access waits while held
+    seq.dly_hold = 1'b1;
+    dly_log.delete();
+    write_reg(hv("LX_REG_DLYCMD"), field_put("LX_DLYCMD_INDEX", 4) | field_put(
+              "LX_DLYCMD_VALUE", 8'h69) | field_put("LX_DLYCMD_WRITE", 1) | field_put(
+              "LX_DLYCMD_GO", 1));
+    cycles(20);
+    check(dly_log.size() == 0 && seq.dly_busy, "DLYCMD not held");
+    seq.dly_hold = 1'b0;
+    cycles(8);
+    check(dly_log.size() == 1 && dly_log[0] == "4 69" && !seq.dly_busy, "DLYCMD after the hold");
+  endtask
+
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -1042,6 +1242,8 @@ module tb_regs;
     seq.last_result                                                                = DVFS_NONE;
     seq.last_cause                                                                 = CAUSE_NONE;
     seq.pwr_state                                                                  = PWR_ACTIVE;
+    {seq.trn_grant, seq.dly_reload_ca, seq.dly_reload_rest, seq.dly_hold}          = '0;
+    {trn_tab_valid, trn_tab_idx, trn_tab_code}                                     = '0;
 
     // A transfer in reset is not answered
     cycles(2);
@@ -1066,6 +1268,8 @@ module tb_regs;
     check_tables();
     check_load_behind_dlycmd();
     check_errors();
+    $display("%0d checks passed before the training hooks", passed);
+    check_training();
 
     // Every header value was compared with the package or used on the bus
     foreach (header[name]) begin
