@@ -29,6 +29,7 @@ rtl/lx_fsc_chg.sv
 rtl/lx_fsc_peer.sv
 rtl/lx_fsc_clock.sv
 rtl/lx_fsc_result.sv
+rtl/lx_fsc_trn.sv
 rtl/lx_phyif_wr.sv
 rtl/lx_phyif_rd.sv
 rtl/lx_bank_timer.sv

@@ -39,6 +39,13 @@ module lx_fsc
     input  logic               peer_park_i,
     input  logic               peer_done_i,
 
+    // Training engine
+    input  logic            trn_req_i,
+    output logic            trn_grant_o,
+    output logic            trn_revoke_o,
+    output logic            trn_change_o,
+    output logic [MR_W-1:0] trn_desc_value_o,
+
     output logic    dram_reset_n_o,
     output lx_evt_t evt_o
 );
@@ -130,6 +137,15 @@ module lx_fsc
   logic                                                  fatal;
   lx_evt_t                                               chg_evt;
   lx_evt_t                                               evt;
+  lx_fsc_kind_e                                          trn_kind;
+  logic                                                  trn_cmd_load;
+  logic                                                  trn_cmd_owner;
+  logic                                                  trn_change_free;
+  logic                                                  trn_mr_free;
+  logic                                                  trn_post_free;
+  logic                                                  trn_pm_block;
+  logic                                                  trn_pm_wake;
+  logic                                                  trn_timeout;
 
   assign drained   = seq.sched_empty && !(|seq.port_busy) && !seq.phy_busy;
 
@@ -188,7 +204,7 @@ module lx_fsc
       .init_t5_i     (cfg.gcfg.init_t5),
       .mr_req_i      (seq.fw_mr_req),
       .mr_read_i     (seq.fw_mr_read),
-      .change_idle_i (chg_idle),
+      .change_idle_i (chg_idle && trn_mr_free),
       .fsp_op_i      (fsp_op),
       .pre_count_i   (pre_count),
       .sw_count_i    (sw_count),
@@ -246,7 +262,7 @@ module lx_fsc
       .role_i          (role_i),
       .to_drain_i      (cfg.gcfg.to_drain),
       .t_fc_i          (cfg.timing.t_fc),
-      .init_idle_i     (!init_active),
+      .init_idle_i     (!init_active && trn_change_free),
       .init_done_i     (init_done),
       .init_start_i    (init_start),
       .init_finish_i   (init_finish),
@@ -260,6 +276,7 @@ module lx_fsc
       .catchup_done_i  (seq.ref_catchup_done),
       .load_ca_done_i  (seq.load_ca_done),
       .load_done_i     (seq.load_done),
+      .post_free_i     (trn_post_free),
       .tab_tck_i       (seq.tab.tck_ps),
       .tab_pmic_i      (seq.tab.pmic_code),
       .tab_clk_i       (seq.tab.clk_sel),
@@ -389,13 +406,81 @@ module lx_fsc
   );
 
   // ---------------------------------------------------------------------------
+  // Training window
+  // ---------------------------------------------------------------------------
+  lx_fsc_trn u_trn (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .win_en_i      (cfg.gcfg.trn_win_en),
+      .post_en_i     (cfg.gcfg.trn_post_en),
+      .longest_i     (cfg.gcfg.trn_longest),
+      .release_i     (cfg.gcfg.trn_release),
+      .trn_req_i     (trn_req_i),
+      .grant_o       (trn_grant_o),
+      .revoke_o      (trn_revoke_o),
+      .init_done_i   (init_done),
+      .fatal_i       (fatal),
+      .init_idle_i   (!init_active),
+      .change_idle_i (chg_idle),
+      .change_wait_i (dvfs_pending || peer_view.follow_new),
+      .mr_wait_i     (mr_waiting),
+      .tfc_end_i     (chg_step.tfc_end),
+      .post_free_o   (trn_post_free),
+      .change_free_o (trn_change_free),
+      .mr_free_o     (trn_mr_free),
+      .phy_busy_i    (seq.phy_busy),
+      .pwr_state_i   (seq.pwr_state),
+      .quiet_i       (seq.trn_quiet),
+      .paid_i        (seq.ref_paid),
+      .ref_revoke_i  (seq.ref_revoke),
+      .dly_busy_i    (seq.dly_busy),
+      .load_ca_done_i(seq.load_ca_done),
+      .load_done_i   (seq.load_done),
+      .acked_i       (acked),
+      .kind_o        (trn_kind),
+      .cmd_load_o    (trn_cmd_load),
+      .cmd_owner_o   (trn_cmd_owner),
+      .stop_o        (seq.trn_stop),
+      .hold_o        (seq.trn_hold),
+      .ref_hold_o    (seq.ref_hold),
+      .ref_payoff_o  (seq.ref_payoff),
+      .pm_block_o    (trn_pm_block),
+      .pm_wake_o     (trn_pm_wake),
+      .reload_ca_o   (seq.dly_reload_ca),
+      .reload_rest_o (seq.dly_reload_rest),
+      .dly_hold_o    (seq.dly_hold),
+      .timeout_o     (trn_timeout)
+  );
+
+  // The change pulse follows the final descriptor write, and the resume of
+  // an aborted change
+  logic final_desc;
+  logic aborted;
+  logic adm_stop_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      final_desc <= 1'b0;
+      aborted    <= 1'b0;
+      adm_stop_q <= 1'b0;
+    end else begin
+      final_desc <= acked && seq.cmd_switch;
+      adm_stop_q <= seq.adm_stop;
+      if (chg_step.abort_begin) aborted <= 1'b1;
+      else if (chg_step.start || !seq.adm_stop) aborted <= 1'b0;
+    end
+  end
+
+  assign trn_change_o = final_desc || (aborted && adm_stop_q && !seq.adm_stop);
+
+  // ---------------------------------------------------------------------------
   // Sequence commands
   // ---------------------------------------------------------------------------
   lx_fsc_cmd u_cmd (
       .clk          (clk),
       .rst_n        (rst_n),
-      .load_i       (init_cmd_load || chg_cmd_load),
-      .kind_i       (init_active ? init_kind : chg_kind),
+      .load_i       (init_cmd_load || chg_cmd_load || trn_cmd_load),
+      .kind_i       (init_active ? init_kind : (trn_cmd_owner ? trn_kind : chg_kind)),
       .index_i      (init_active ? init_index : chg_index),
       .wr_sel_i     (init_active ? init_wr_sel : chg_wr_sel),
       .op_sel_i     (init_active ? init_op_sel : chg_op_sel),
@@ -415,7 +500,8 @@ module lx_fsc
       .cmd_mr_data_o(seq.cmd_mr_data),
       .cmd_switch_o (seq.cmd_switch),
       .cmd_ack_i    (seq.cmd_ack),
-      .acked_o      (acked)
+      .acked_o      (acked),
+      .desc_sent_o  (trn_desc_value_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -426,6 +512,7 @@ module lx_fsc
     evt.init_done   = init_finish;
     evt.mr_done     = mr_finish;
     evt.dvfs_reject = dvfs_reject;
+    evt.trn_timeout = trn_timeout;
   end
 
   always_ff @(posedge clk) begin
@@ -438,10 +525,10 @@ module lx_fsc
 
   assign seq.traffic_en = init_done;
   assign seq.ref_enable = init_done;
-  assign seq.pm_block   = init_pm_block || chg_pm_block;
-  assign seq.pm_wake    = init_pm_wake || chg_pm_wake;
+  assign seq.pm_block   = init_pm_block || chg_pm_block || trn_pm_block;
+  assign seq.pm_wake    = init_pm_wake || chg_pm_wake || trn_pm_wake;
   assign seq.load_req   = init_load_req || chg_load_req;
-  assign seq.load_point = init_busy ? boot_point : target;
+  assign seq.load_point = init_busy ? boot_point : (chg_busy ? target : cur_point);
   assign seq.tab_point  = chg_busy ? target : (init_busy ? boot_point : cur_point);
   assign seq.init_busy  = init_busy;
   assign seq.init_done  = init_done;
@@ -450,5 +537,6 @@ module lx_fsc
   assign seq.cur_point  = cur_point;
   assign seq.fsp_op     = fsp_op;
   assign seq.fatal      = fatal;
+  assign seq.trn_grant  = trn_grant_o;
 
 endmodule

@@ -34,6 +34,7 @@ module lx_fsc_chg
     input logic                    catchup_done_i,
     input logic                    load_ca_done_i,
     input logic                    load_done_i,
+    input logic                    post_free_i,
     input logic    [ TCK_PS_W-1:0] tab_tck_i,
     input logic    [          7:0] tab_pmic_i,
     input logic    [          7:0] tab_clk_i,
@@ -447,7 +448,7 @@ module lx_fsc_chg
       end
 
       S_TFC: begin
-        if (wait_zero && !codes_loading) begin
+        if (wait_zero && !codes_loading && post_free_i) begin
           resume = 1'b1;
           if (is_leader) begin
             state_d = S_DONE;
@@ -539,9 +540,7 @@ module lx_fsc_chg
         end
       end
 
-      S_FOLLOW_DONE: begin
-        if (peer_i.leader_gone) state_d = S_IDLE;
-      end
+      S_FOLLOW_DONE: if (peer_i.leader_gone) state_d = S_IDLE;
 
       S_FATAL: state_d = S_FATAL;
 
@@ -706,6 +705,7 @@ module lx_fsc_chg
     step_o.park_seen     = park_seen;
     step_o.park_left     = park_left;
     step_o.clock_acked   = clock_acked;
+    step_o.tfc_end       = (state == S_TFC) && wait_zero && !codes_loading;
   end
 
   assign idle_o           = state == S_IDLE;

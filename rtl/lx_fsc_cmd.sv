@@ -35,7 +35,10 @@ module lx_fsc_cmd
     output logic    [MR_W-1:0] cmd_mr_data_o,
     output logic               cmd_switch_o,
     input  logic               cmd_ack_i,
-    output logic               acked_o
+    output logic               acked_o,
+
+    // Value of the last MRW issued to the descriptor, select bits included
+    output logic [MR_W-1:0] desc_sent_o
 );
 
   function automatic logic [MR_W-1:0] with_selects(logic [MR_W-1:0] value, logic [2:0] wr_bit,
@@ -55,6 +58,8 @@ module lx_fsc_cmd
   logic               switch;
   logic    [MR_W-1:0] desc_value;
   logic    [MR_W-1:0] desc_next;
+  logic    [MR_W-1:0] desc_sent;
+  logic               replay;
   logic               next_req;
   lx_cmd_e            next_cmd;
   logic    [MR_W-1:0] next_addr;
@@ -84,6 +89,7 @@ module lx_fsc_cmd
         next_addr = fw_addr_i;
         next_raw  = fw_data_i;
       end
+      KIND_REPLAY:   next_raw = desc_sent;
       default:       next_cmd = CMD_NOP;
     endcase
   end
@@ -96,6 +102,9 @@ module lx_fsc_cmd
   // the same register takes the entry's value in the cycle of its acknowledge.
   assign desc_next = (acked && cmd == CMD_MRW && addr == sp_addr_i) ? raw : desc_value;
 
+  // A replay sends the value last sent, so it keeps the selects it carried
+  assign replay    = kind_i == KIND_REPLAY;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       req        <= 1'b0;
@@ -105,17 +114,19 @@ module lx_fsc_cmd
       data       <= '0;
       switch     <= 1'b0;
       desc_value <= '0;
+      desc_sent  <= '0;
     end else begin
       desc_value <= desc_next;
+      if (acked && cmd == CMD_MRW && addr == sp_addr_i) desc_sent <= data;
       if (load_i) begin
         req <= next_req;
         cmd <= next_cmd;
         addr <= next_addr;
         raw <= next_raw;
-        data <= (next_cmd == CMD_MRW && next_addr == sp_addr_i) ? with_selects(
+        data <= (next_cmd == CMD_MRW && next_addr == sp_addr_i && !replay) ? with_selects(
             next_raw, sp_wr_bit_i, sp_op_bit_i, wr_sel_i, op_sel_i
         ) : next_raw;
-        switch <= next_cmd == CMD_MRW && next_addr == sp_addr_i && op_sel_i != op_now_i;
+        switch <= next_cmd == CMD_MRW && next_addr == sp_addr_i && !replay && op_sel_i != op_now_i;
       end
     end
   end
@@ -129,5 +140,6 @@ module lx_fsc_cmd
   assign cmd_mr_addr_o = addr;
   assign cmd_mr_data_o = data;
   assign cmd_switch_o  = switch;
+  assign desc_sent_o   = desc_sent;
 
 endmodule

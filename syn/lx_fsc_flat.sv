@@ -59,6 +59,19 @@ module lx_fsc_flat
     output lx_dvfs_result_e                 last_result,
     output lx_cause_e                       last_cause,
     output logic            [  POINT_W-1:0] last_target,
+    input  logic                            load_ca_done,
+    output logic                            trn_stop,
+    output logic                            trn_hold,
+    input  logic                            trn_quiet,
+    output logic                            trn_grant,
+    output logic                            ref_hold,
+    output logic                            ref_payoff,
+    input  logic                            ref_paid,
+    input  logic                            ref_revoke,
+    output logic                            dly_reload_ca,
+    output logic                            dly_reload_rest,
+    output logic                            dly_hold,
+    input  logic                            dly_busy,
 
     input logic [1:0] role_i,
 
@@ -93,6 +106,13 @@ module lx_fsc_flat
     input  logic [        1:0] peer_cmd_i,
     input  logic               peer_park_i,
     input  logic               peer_done_i,
+
+    // Training engine
+    input  logic            trn_req_i,
+    output logic            trn_grant_o,
+    output logic            trn_revoke_o,
+    output logic            trn_change_o,
+    output logic [MR_W-1:0] trn_desc_value_o,
 
     output logic    dram_reset_n_o,
     output lx_evt_t evt_o
@@ -150,39 +170,57 @@ module lx_fsc_flat
   assign last_result          = seq.last_result;
   assign last_cause           = seq.last_cause;
   assign last_target          = seq.last_target;
+  assign seq.load_ca_done     = load_ca_done;
+  assign trn_stop             = seq.trn_stop;
+  assign trn_hold             = seq.trn_hold;
+  assign seq.trn_quiet        = trn_quiet;
+  assign trn_grant            = seq.trn_grant;
+  assign ref_hold             = seq.ref_hold;
+  assign ref_payoff           = seq.ref_payoff;
+  assign seq.ref_paid         = ref_paid;
+  assign seq.ref_revoke       = ref_revoke;
+  assign dly_reload_ca        = seq.dly_reload_ca;
+  assign dly_reload_rest      = seq.dly_reload_rest;
+  assign dly_hold             = seq.dly_hold;
+  assign seq.dly_busy         = dly_busy;
 
   lx_fsc u_fsc (
-      .clk           (clk),
-      .rst_in_n      (rst_n),
-      .cfg           (cfg),
-      .seq           (seq),
-      .role_i        (role_i),
-      .dvfs_req_i    (dvfs_req_i),
-      .dvfs_point_i  (dvfs_point_i),
-      .dvfs_ack_o    (dvfs_ack_o),
-      .dvfs_status_o (dvfs_status_o),
-      .pmic_req_o    (pmic_req_o),
-      .pmic_vsel_o   (pmic_vsel_o),
-      .pmic_ack_i    (pmic_ack_i),
-      .pmic_nack_i   (pmic_nack_i),
-      .clkc_req_o    (clkc_req_o),
-      .clkc_sel_o    (clkc_sel_o),
-      .clkc_ack_i    (clkc_ack_i),
-      .clkc_nack_i   (clkc_nack_i),
-      .peer_req_o    (peer_req_o),
-      .peer_point_o  (peer_point_o),
-      .peer_tag_o    (peer_tag_o),
-      .peer_cmd_o    (peer_cmd_o),
-      .peer_park_o   (peer_park_o),
-      .peer_done_o   (peer_done_o),
-      .peer_req_i    (peer_req_i),
-      .peer_point_i  (peer_point_i),
-      .peer_tag_i    (peer_tag_i),
-      .peer_cmd_i    (peer_cmd_i),
-      .peer_park_i   (peer_park_i),
-      .peer_done_i   (peer_done_i),
-      .dram_reset_n_o(dram_reset_n_o),
-      .evt_o         (evt_o)
+      .clk             (clk),
+      .rst_in_n        (rst_n),
+      .cfg             (cfg),
+      .seq             (seq),
+      .role_i          (role_i),
+      .dvfs_req_i      (dvfs_req_i),
+      .dvfs_point_i    (dvfs_point_i),
+      .dvfs_ack_o      (dvfs_ack_o),
+      .dvfs_status_o   (dvfs_status_o),
+      .pmic_req_o      (pmic_req_o),
+      .pmic_vsel_o     (pmic_vsel_o),
+      .pmic_ack_i      (pmic_ack_i),
+      .pmic_nack_i     (pmic_nack_i),
+      .clkc_req_o      (clkc_req_o),
+      .clkc_sel_o      (clkc_sel_o),
+      .clkc_ack_i      (clkc_ack_i),
+      .clkc_nack_i     (clkc_nack_i),
+      .peer_req_o      (peer_req_o),
+      .peer_point_o    (peer_point_o),
+      .peer_tag_o      (peer_tag_o),
+      .peer_cmd_o      (peer_cmd_o),
+      .peer_park_o     (peer_park_o),
+      .peer_done_o     (peer_done_o),
+      .peer_req_i      (peer_req_i),
+      .peer_point_i    (peer_point_i),
+      .peer_tag_i      (peer_tag_i),
+      .peer_cmd_i      (peer_cmd_i),
+      .peer_park_i     (peer_park_i),
+      .peer_done_i     (peer_done_i),
+      .trn_req_i       (trn_req_i),
+      .trn_grant_o     (trn_grant_o),
+      .trn_revoke_o    (trn_revoke_o),
+      .trn_change_o    (trn_change_o),
+      .trn_desc_value_o(trn_desc_value_o),
+      .dram_reset_n_o  (dram_reset_n_o),
+      .evt_o           (evt_o)
   );
 
 endmodule

@@ -31,6 +31,10 @@ module lx_fsc_formal
     input logic                    fw_mr_read,
     input logic    [     MR_W-1:0] fw_mr_addr,
     input logic    [     MR_W-1:0] fw_mr_data,
+    input logic                    trn_quiet,
+    input logic                    ref_paid,
+    input logic                    ref_revoke,
+    input logic                    dly_busy,
 
     // Pins
     input logic [        1:0] role_i,
@@ -45,7 +49,8 @@ module lx_fsc_formal
     input logic               peer_tag_i,
     input logic [        1:0] peer_cmd_i,
     input logic               peer_park_i,
-    input logic               peer_done_i
+    input logic               peer_done_i,
+    input logic               trn_req_i
 );
 
   lx_cfg_if cfg ();
@@ -71,6 +76,10 @@ module lx_fsc_formal
   assign seq.fw_mr_read       = fw_mr_read;
   assign seq.fw_mr_addr       = fw_mr_addr;
   assign seq.fw_mr_data       = fw_mr_data;
+  assign seq.trn_quiet        = trn_quiet;
+  assign seq.ref_paid         = ref_paid;
+  assign seq.ref_revoke       = ref_revoke;
+  assign seq.dly_busy         = dly_busy;
 
   logic                  dvfs_ack_o;
   logic    [        5:0] dvfs_status_o;
@@ -86,39 +95,48 @@ module lx_fsc_formal
   logic                  peer_done_o;
   logic                  dram_reset_n_o;
   lx_evt_t               evt_o;
+  logic                  trn_grant_o;
+  logic                  trn_revoke_o;
+  logic                  trn_change_o;
+  logic    [   MR_W-1:0] trn_desc_value_o;
 
   lx_fsc u_fsc (
-      .clk           (clk),
-      .rst_in_n      (rst_n),
-      .cfg           (cfg),
-      .seq           (seq),
-      .role_i        (role_i),
-      .dvfs_req_i    (dvfs_req_i),
-      .dvfs_point_i  (dvfs_point_i),
-      .dvfs_ack_o    (dvfs_ack_o),
-      .dvfs_status_o (dvfs_status_o),
-      .pmic_req_o    (pmic_req_o),
-      .pmic_vsel_o   (pmic_vsel_o),
-      .pmic_ack_i    (pmic_ack_i),
-      .pmic_nack_i   (pmic_nack_i),
-      .clkc_req_o    (clkc_req_o),
-      .clkc_sel_o    (clkc_sel_o),
-      .clkc_ack_i    (clkc_ack_i),
-      .clkc_nack_i   (clkc_nack_i),
-      .peer_req_o    (peer_req_o),
-      .peer_point_o  (peer_point_o),
-      .peer_tag_o    (peer_tag_o),
-      .peer_cmd_o    (peer_cmd_o),
-      .peer_park_o   (peer_park_o),
-      .peer_done_o   (peer_done_o),
-      .peer_req_i    (peer_req_i),
-      .peer_point_i  (peer_point_i),
-      .peer_tag_i    (peer_tag_i),
-      .peer_cmd_i    (peer_cmd_i),
-      .peer_park_i   (peer_park_i),
-      .peer_done_i   (peer_done_i),
-      .dram_reset_n_o(dram_reset_n_o),
-      .evt_o         (evt_o)
+      .clk             (clk),
+      .rst_in_n        (rst_n),
+      .cfg             (cfg),
+      .seq             (seq),
+      .role_i          (role_i),
+      .dvfs_req_i      (dvfs_req_i),
+      .dvfs_point_i    (dvfs_point_i),
+      .dvfs_ack_o      (dvfs_ack_o),
+      .dvfs_status_o   (dvfs_status_o),
+      .pmic_req_o      (pmic_req_o),
+      .pmic_vsel_o     (pmic_vsel_o),
+      .pmic_ack_i      (pmic_ack_i),
+      .pmic_nack_i     (pmic_nack_i),
+      .clkc_req_o      (clkc_req_o),
+      .clkc_sel_o      (clkc_sel_o),
+      .clkc_ack_i      (clkc_ack_i),
+      .clkc_nack_i     (clkc_nack_i),
+      .peer_req_o      (peer_req_o),
+      .peer_point_o    (peer_point_o),
+      .peer_tag_o      (peer_tag_o),
+      .peer_cmd_o      (peer_cmd_o),
+      .peer_park_o     (peer_park_o),
+      .peer_done_o     (peer_done_o),
+      .peer_req_i      (peer_req_i),
+      .peer_point_i    (peer_point_i),
+      .peer_tag_i      (peer_tag_i),
+      .peer_cmd_i      (peer_cmd_i),
+      .peer_park_i     (peer_park_i),
+      .peer_done_i     (peer_done_i),
+      .trn_req_i       (trn_req_i),
+      .trn_grant_o     (trn_grant_o),
+      .trn_revoke_o    (trn_revoke_o),
+      .trn_change_o    (trn_change_o),
+      .trn_desc_value_o(trn_desc_value_o),
+      .dram_reset_n_o  (dram_reset_n_o),
+      .evt_o           (evt_o)
   );
 
   // ---------------------------------------------------------------------------

@@ -84,7 +84,24 @@ module lx_fsc_chk
     // Active timing set
     input logic [TIM_W-1:0] t_rfc_ab,
     input logic [TIM_W-1:0] t_mrw,
-    input logic [TIM_W-1:0] t_fc
+    input logic [TIM_W-1:0] t_fc,
+
+    // Training window
+    input logic            trn_req_i,
+    input logic            trn_grant_o,
+    input logic            trn_revoke_o,
+    input logic            trn_change_o,
+    input logic [MR_W-1:0] trn_desc_value_o,
+    input logic            trn_win_en,
+    input logic            trn_post_en,
+    input logic [    15:0] trn_release,
+    input logic            trn_stop,
+    input logic            trn_hold,
+    input logic            ref_hold,
+    input logic            dly_hold,
+    input logic            dly_reload_ca,
+    input logic            pm_block,
+    input logic            evt_trn_timeout
 );
 
   // Checker reset
@@ -289,7 +306,7 @@ module lx_fsc_chk
   logic [STEP_W-1:0] step_count;
   logic [STEP_W-1:0] step_limit;
 
-  assign step_wait = chg_busy && adm_stop && !drain_step && !in_sr;
+  assign step_wait = chg_busy && adm_stop && !drain_step && !in_sr && !trn_stop;
   assign step_limit = STEP_W'(STEP_REFRESHES) * ((STEP_W'(t_rfc_ab) + STEP_W'(3)) >> 2)
       + STEP_W'(STEP_WRITES) * ((STEP_W'(t_mrw) + STEP_W'(3)) >> 2)
       + ((STEP_W'(t_fc) + STEP_W'(3)) >> 2) + STEP_W'(STEP_GAPS);
@@ -590,72 +607,197 @@ module lx_fsc_chk
       fatal && is_leader |-> peer_req_o && (peer_cmd_o == PEER_FATAL))
   else $error("leader fatal not held on the peer port");
 
+  // ---------------------------------------------------------------------------
+  // Training window
+  // ---------------------------------------------------------------------------
+  // Ages count from 1 in the first cycle with the grant low. The replay is
+  // requested in cycle 3 or later and queued work is let go in 10 or later.
+  localparam int AGE_W = 6;
+  localparam logic [AGE_W-1:0] REPLAY_AGE = AGE_W'(3);
+  localparam logic [AGE_W-1:0] STOP_AGE = AGE_W'(10);
+
+  logic             win_low_seen;
+  logic             win_grant_q;
+  logic             win_revoke_q;
+  logic             win_replay_due;
+  logic [     15:0] win_rel_limit;
+  logic [     15:0] win_rel_age;
+  logic [AGE_W-1:0] win_fall_age;
+  logic             win_takeback;
+  logic             win_rise;
+  logic             win_fall;
+  logic             win_replay;
+
+  assign win_rise = trn_grant_o && !win_grant_q;
+  assign win_fall = !trn_grant_o && win_grant_q;
+  assign win_takeback = trn_revoke_o && (win_rel_limit != '0) && (win_rel_age == win_rel_limit);
+  assign win_replay = cmd_req && (cmd == CMD_MRW) && (cmd_mr_addr == sp_addr) && !cmd_switch &&
+      (cmd_mr_data == trn_desc_value_o);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      win_low_seen   <= 1'b0;
+      win_grant_q    <= 1'b0;
+      win_revoke_q   <= 1'b0;
+      win_replay_due <= 1'b0;
+      win_rel_limit  <= '0;
+      win_rel_age    <= '0;
+      win_fall_age   <= '1;
+    end else begin
+      win_low_seen <= !trn_req_i || (win_low_seen && !win_rise);
+      win_grant_q  <= trn_grant_o;
+      win_revoke_q <= trn_revoke_o;
+      if (!trn_revoke_o) win_rel_limit <= trn_release;
+      if (trn_revoke_o && !win_revoke_q) win_rel_age <= 16'd1;
+      else if (win_rel_age != '1) win_rel_age <= win_rel_age + 1'b1;
+      if (win_fall) win_fall_age <= AGE_W'(1);
+      else if (win_fall_age != '1) win_fall_age <= win_fall_age + 1'b1;
+      if (win_fall) win_replay_due <= 1'b1;
+      else if (cmd_req && cmd_ack) win_replay_due <= 1'b0;
+    end
+  end
+
+  a_win_reset :
+  assert property (@(posedge clk) !unit_rst_n |=> !trn_grant_o && !trn_revoke_o)
+  else $error("grant or revoke high in or just after reset");
+
+  a_win_grant_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) win_rise |-> win_low_seen && $past(
+      trn_req_i && init_done && !fatal && (trn_win_en || trn_post_en)
+  ))
+  else $error("grant with no request, no low sample since the last grant, or disabled");
+
+  a_win_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trn_grant_o |-> trn_stop && trn_hold && ref_hold && dly_hold && pm_block && !cmd_req)
+  else $error("a unit not held, or a sequence command requested, in a window");
+
+  a_win_release :
+  assert property (@(posedge clk) disable iff (!rst_n) trn_grant_o && !trn_req_i |=> !trn_grant_o)
+  else $error("grant held after the release");
+
+  a_win_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trn_grant_o && trn_req_i && !win_takeback |=> trn_grant_o)
+  else $error("grant dropped while requested and within the release limit");
+
+  a_win_takeback :
+  assert property (@(posedge clk) disable iff (!rst_n) win_fall && $past(
+      trn_req_i
+  ) |-> $past(
+      win_takeback
+  ) ##1 evt_trn_timeout)
+  else $error("channel taken back before the release limit, or without TRN_TIMEOUT");
+
+  a_win_revoke_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) trn_revoke_o |-> trn_grant_o)
+  else $error("revoke without a grant");
+
+  a_win_revoke_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trn_revoke_o |=> trn_revoke_o || !trn_grant_o)
+  else $error("revoke dropped inside a window");
+
+  a_win_reload :
+  assert property (@(posedge clk) disable iff (!rst_n) win_fall |-> dly_reload_ca)
+  else $error("codes not reloaded as the grant fell");
+
+  a_win_replay_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_replay_due && cmd_req |-> (win_fall_age >= REPLAY_AGE) && win_replay)
+  else $error("first command after a window is not the replay, or too early");
+
+  a_win_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) !trn_stop && $past(
+      trn_stop
+  ) |-> win_fall_age >= STOP_AGE)
+  else $error("queued work let go %0d cycles after a window", win_fall_age);
+
+  a_win_change_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) trn_change_o |=> !trn_change_o)
+  else $error("change pulse longer than a cycle");
+
 endmodule
 
 bind lx_fsc lx_fsc_chk #(
     .TIMER_W(TIMER_W)
 ) u_lx_fsc_chk (
-    .clk           (clk),
-    .unit_rst_n    (rst_n),
-    .role_i        (role_i),
-    .dvfs_req      (dvfs_req),
-    .dvfs_ack_o    (dvfs_ack_o),
-    .dvfs_status_o (dvfs_status_o),
-    .pmic_req_o    (pmic_req_o),
-    .pmic_vsel_o   (pmic_vsel_o),
-    .pmic_ack      (pmic_ack),
-    .pmic_nack     (pmic_nack),
-    .pmic_expired  (u_pwr.u_pmic.expired),
-    .clkc_req_o    (clkc_req_o),
-    .clkc_sel_o    (clkc_sel_o),
-    .clkc_ack_i    (clkc_ack_i),
-    .clkc_ack      (clkc_ack),
-    .clkc_nack     (clkc_nack),
-    .clkc_expired  (u_pwr.u_clkc.expired),
-    .peer_req_o    (peer_req_o),
-    .peer_tag_o    (peer_tag_o),
-    .peer_cmd_o    (peer_cmd_o),
-    .peer_park_o   (peer_park_o),
-    .peer_done_o   (peer_done_o),
-    .peer_req_i    (peer_req_i),
-    .peer_tag_i    (peer_tag_i),
-    .peer_cmd_i    (peer_cmd_i),
-    .peer_park_i   (peer_park_i),
-    .peer_done_i   (peer_done_i),
-    .sched_empty   (seq.sched_empty),
-    .port_busy     (seq.port_busy),
-    .phy_busy      (seq.phy_busy),
-    .adm_stop      (seq.adm_stop),
-    .load_ca_done  (seq.load_ca_done),
-    .load_done     (seq.load_done),
-    .cmd_req       (seq.cmd_req),
-    .cmd           (seq.cmd),
-    .cmd_mr_addr   (seq.cmd_mr_addr),
-    .cmd_mr_data   (seq.cmd_mr_data),
-    .cmd_switch    (seq.cmd_switch),
-    .cmd_ack       (seq.cmd_ack),
-    .load_req      (seq.load_req),
-    .init_busy     (seq.init_busy),
-    .init_done     (seq.init_done),
-    .chg_busy      (seq.chg_busy),
-    .fatal         (seq.fatal),
-    .dram_reset_n_o(dram_reset_n_o),
-    .evt_chg_done  (evt_o.chg_done),
-    .evt_chg_abort (evt_o.chg_abort),
-    .evt_done_late (evt_o.done_late),
-    .sp_addr       (cfg.gcfg.sp_addr),
-    .sp_wr_bit     (cfg.gcfg.sp_wr_bit),
-    .sp_op_bit     (cfg.gcfg.sp_op_bit),
-    .fsp_op        (fsp_op),
-    .hs_done       (u_chg.hs_done),
-    .same_point    (u_chg.same_point),
-    .in_sr         (u_chg.in_sr),
-    .drain_step    (chg_pm_wake),
-    .hs_undo       (u_chg.undoing),
-    .tab_ckelck    (seq.tab.t_ckelck),
-    .tab_ckckeh    (seq.tab.t_ckckeh),
-    .to_peer       (cfg.gcfg.to_peer),
-    .t_rfc_ab      (cfg.timing.t_rfc_ab),
-    .t_mrw         (cfg.timing.t_mrw),
-    .t_fc          (cfg.timing.t_fc)
+    .clk             (clk),
+    .unit_rst_n      (rst_n),
+    .role_i          (role_i),
+    .dvfs_req        (dvfs_req),
+    .dvfs_ack_o      (dvfs_ack_o),
+    .dvfs_status_o   (dvfs_status_o),
+    .pmic_req_o      (pmic_req_o),
+    .pmic_vsel_o     (pmic_vsel_o),
+    .pmic_ack        (pmic_ack),
+    .pmic_nack       (pmic_nack),
+    .pmic_expired    (u_pwr.u_pmic.expired),
+    .clkc_req_o      (clkc_req_o),
+    .clkc_sel_o      (clkc_sel_o),
+    .clkc_ack_i      (clkc_ack_i),
+    .clkc_ack        (clkc_ack),
+    .clkc_nack       (clkc_nack),
+    .clkc_expired    (u_pwr.u_clkc.expired),
+    .peer_req_o      (peer_req_o),
+    .peer_tag_o      (peer_tag_o),
+    .peer_cmd_o      (peer_cmd_o),
+    .peer_park_o     (peer_park_o),
+    .peer_done_o     (peer_done_o),
+    .peer_req_i      (peer_req_i),
+    .peer_tag_i      (peer_tag_i),
+    .peer_cmd_i      (peer_cmd_i),
+    .peer_park_i     (peer_park_i),
+    .peer_done_i     (peer_done_i),
+    .sched_empty     (seq.sched_empty),
+    .port_busy       (seq.port_busy),
+    .phy_busy        (seq.phy_busy),
+    .adm_stop        (seq.adm_stop),
+    .load_ca_done    (seq.load_ca_done),
+    .load_done       (seq.load_done),
+    .cmd_req         (seq.cmd_req),
+    .cmd             (seq.cmd),
+    .cmd_mr_addr     (seq.cmd_mr_addr),
+    .cmd_mr_data     (seq.cmd_mr_data),
+    .cmd_switch      (seq.cmd_switch),
+    .cmd_ack         (seq.cmd_ack),
+    .load_req        (seq.load_req),
+    .init_busy       (seq.init_busy),
+    .init_done       (seq.init_done),
+    .chg_busy        (seq.chg_busy),
+    .fatal           (seq.fatal),
+    .dram_reset_n_o  (dram_reset_n_o),
+    .evt_chg_done    (evt_o.chg_done),
+    .evt_chg_abort   (evt_o.chg_abort),
+    .evt_done_late   (evt_o.done_late),
+    .sp_addr         (cfg.gcfg.sp_addr),
+    .sp_wr_bit       (cfg.gcfg.sp_wr_bit),
+    .sp_op_bit       (cfg.gcfg.sp_op_bit),
+    .fsp_op          (fsp_op),
+    .hs_done         (u_chg.hs_done),
+    .same_point      (u_chg.same_point),
+    .in_sr           (u_chg.in_sr),
+    .drain_step      (chg_pm_wake),
+    .hs_undo         (u_chg.undoing),
+    .tab_ckelck      (seq.tab.t_ckelck),
+    .tab_ckckeh      (seq.tab.t_ckckeh),
+    .to_peer         (cfg.gcfg.to_peer),
+    .t_rfc_ab        (cfg.timing.t_rfc_ab),
+    .t_mrw           (cfg.timing.t_mrw),
+    .t_fc            (cfg.timing.t_fc),
+    .trn_req_i       (trn_req_i),
+    .trn_grant_o     (trn_grant_o),
+    .trn_revoke_o    (trn_revoke_o),
+    .trn_change_o    (trn_change_o),
+    .trn_desc_value_o(trn_desc_value_o),
+    .trn_win_en      (cfg.gcfg.trn_win_en),
+    .trn_post_en     (cfg.gcfg.trn_post_en),
+    .trn_release     (cfg.gcfg.trn_release),
+    .trn_stop        (seq.trn_stop),
+    .trn_hold        (seq.trn_hold),
+    .ref_hold        (seq.ref_hold),
+    .dly_hold        (seq.dly_hold),
+    .dly_reload_ca   (seq.dly_reload_ca),
+    .pm_block        (seq.pm_block),
+    .evt_trn_timeout (evt_o.trn_timeout)
 );

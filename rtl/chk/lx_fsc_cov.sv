@@ -14,7 +14,19 @@ module lx_fsc_cov
     input lx_dvfs_result_e               result,
     input lx_cause_e                     cause,
     input logic            [POINT_W-1:0] old_point,
-    input logic            [POINT_W-1:0] target
+    input logic            [POINT_W-1:0] target,
+
+    // Training window and the causes of its revoke
+    input logic trn_grant,
+    input logic trn_revoke,
+    input logic trn_req,
+    input logic trn_post,
+    input logic trn_timeout,
+    input logic cause_refresh,
+    input logic cause_longest,
+    input logic cause_enable,
+    input logic cause_change,
+    input logic cause_mr
 );
 
   logic ended;
@@ -135,16 +147,70 @@ module lx_fsc_cov
   c_follower_fatal :
   cover property (@(posedge clk) disable iff (!rst_n) aborted(ROLE_FOLLOWER, CAUSE_FATAL));
 
+  // ---------------------------------------------------------------------------
+  // Training windows
+  // ---------------------------------------------------------------------------
+  logic grant_q;
+  logic revoke_q;
+  logic fast_q;
+  logic revoked;
+
+  assign revoked = trn_revoke && !revoke_q;
+
+  always_ff @(posedge clk) begin
+    grant_q  <= trn_grant;
+    revoke_q <= trn_revoke;
+    if (!trn_grant) fast_q <= 1'b0;
+    else if (revoked && (cause_change || cause_mr)) fast_q <= 1'b1;
+  end
+
+  c_trn_grant :
+  cover property (@(posedge clk) disable iff (!rst_n) trn_grant && !grant_q && !trn_post);
+
+  c_trn_post_window :
+  cover property (@(posedge clk) disable iff (!rst_n) trn_grant && !grant_q && trn_post);
+
+  c_trn_revoke_refresh :
+  cover property (@(posedge clk) disable iff (!rst_n) revoked && cause_refresh);
+
+  c_trn_revoke_longest :
+  cover property (@(posedge clk) disable iff (!rst_n) revoked && cause_longest);
+
+  c_trn_revoke_enable :
+  cover property (@(posedge clk) disable iff (!rst_n) revoked && cause_enable);
+
+  c_trn_revoke_change :
+  cover property (@(posedge clk) disable iff (!rst_n) revoked && cause_change);
+
+  c_trn_revoke_mr :
+  cover property (@(posedge clk) disable iff (!rst_n) revoked && cause_mr);
+
+  c_trn_fast_release :
+  cover property (@(posedge clk) disable iff (!rst_n) fast_q && trn_grant && !trn_req);
+
+  c_trn_takeback :
+  cover property (@(posedge clk) disable iff (!rst_n) trn_timeout);
+
 endmodule
 
 bind lx_fsc lx_fsc_cov u_cov (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .role       (role_i),
-    .finish     (chg_step.finish),
-    .enter_fatal(chg_step.enter_fatal),
-    .result     (dvfs_result),
-    .cause      (dvfs_cause),
-    .old_point  (u_chg.old_point),
-    .target     (target)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .role         (role_i),
+    .finish       (chg_step.finish),
+    .enter_fatal  (chg_step.enter_fatal),
+    .result       (dvfs_result),
+    .cause        (dvfs_cause),
+    .old_point    (u_chg.old_point),
+    .target       (target),
+    .trn_grant    (trn_grant_o),
+    .trn_revoke   (trn_revoke_o),
+    .trn_req      (trn_req_i),
+    .trn_post     (u_trn.post),
+    .trn_timeout  (u_trn.timeout),
+    .cause_refresh(u_trn.ref_revoke_i),
+    .cause_longest(u_trn.win_timer == '0),
+    .cause_enable (!(u_trn.post ? u_trn.post_en_i : u_trn.win_en_i)),
+    .cause_change (u_trn.change_wait_i && !u_trn.post),
+    .cause_mr     (u_trn.mr_wait_i && !u_trn.post)
 );

@@ -16,7 +16,7 @@ module fsc_env
   // ---------------------------------------------------------------------------
   // Knobs, set by the testbench
   // ---------------------------------------------------------------------------
-  lx_point_t   tables             [NUM_POINTS];
+  lx_point_t   tables                 [NUM_POINTS];
   lx_gcfg_t    gcfg;
   int unsigned ack_max = 3;
   int unsigned drain_cycles = 0;
@@ -31,10 +31,20 @@ module fsc_env
   int unsigned mrr_cycles = 4;
   string       name = "env";
 
+  // Training window stand-ins: the debt the refresh unit still has to pay
+  // before a grant (paid once pay_cycles reaches it), the revoke level, the
+  // bank unit's quiet flag and a firmware delay-code access
+  longint      debt_left = 0;
+  bit          at_revoke = 0;
+  bit          quiet_stuck = 0;
+  bit          dly_busy = 0;
+  int unsigned reload_ca_cycles = 3;
+  int unsigned reload_rest_cycles = 6;
+
   // ---------------------------------------------------------------------------
   // Observations
   // ---------------------------------------------------------------------------
-  string       log                [         $];
+  string       log                    [         $];
   int          errors = 0;
   int          loads = 0;
   int          clears = 0;
@@ -58,12 +68,16 @@ module fsc_env
   int         ca_left;
   logic       ca_done;
   logic       load_done;
+  int         reload_ca_left;
+  int         reload_left;
+  logic       reload_ca_done;
+  logic       reload_done;
 
   assign cfg.gcfg         = gcfg;
   assign cfg.timing       = active;
   assign seq.tab          = tables[seq.tab_point];
-  assign seq.load_ca_done = ca_done;
-  assign seq.load_done    = load_done;
+  assign seq.load_ca_done = ca_done || reload_ca_done;
+  assign seq.load_done    = load_done || reload_done;
 
   // The CA codes are in ca_cycles after the request and the rest load_cycles
   // after it
@@ -101,6 +115,60 @@ module fsc_env
       end
       if (seq.counters_clear) clears++;
       if (seq.ref_restart) restarts++;
+    end
+  end
+
+  // Reload after a window: the CA pair, then the other six codes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reload_ca_left <= -1;
+      reload_left    <= -1;
+      reload_ca_done <= 1'b0;
+      reload_done    <= 1'b0;
+    end else begin
+      reload_ca_done <= 1'b0;
+      reload_done    <= 1'b0;
+      if (seq.dly_reload_ca) begin
+        if (reload_ca_left >= 0 || reload_left >= 0) fail("reload of the CA codes during a reload");
+        reload_ca_left <= reload_ca_cycles;
+        log.push_back("RELOAD CA");
+      end else if (reload_ca_left > 0) begin
+        reload_ca_left <= reload_ca_left - 1;
+      end else if (reload_ca_left == 0) begin
+        reload_ca_left <= -1;
+        reload_ca_done <= 1'b1;
+      end
+      if (seq.dly_reload_rest) begin
+        if (reload_ca_left >= 0 || reload_left >= 0) fail("reload of the other codes too early");
+        reload_left <= reload_rest_cycles;
+        log.push_back("RELOAD REST");
+      end else if (reload_left > 0) begin
+        reload_left <= reload_left - 1;
+      end else if (reload_left == 0) begin
+        reload_left <= -1;
+        reload_done <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Training window
+  // ---------------------------------------------------------------------------
+  longint pay_cycles = 0;
+
+  assign seq.trn_quiet  = !quiet_stuck;
+  assign seq.ref_paid   = pay_cycles >= debt_left;
+  assign seq.ref_revoke = at_revoke;
+  assign seq.dly_busy   = dly_busy;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (seq.ref_payoff) pay_cycles <= pay_cycles + 1;
+      if (seq.trn_grant && seq.cmd_req && seq.cmd_ack) fail("command issued while granted");
+      if (seq.trn_grant && !(seq.trn_hold && seq.trn_stop && seq.ref_hold && seq.pm_block))
+        fail("a unit not held while granted");
+      if (seq.cmd_req && seq.cmd_ack && reload_ca_left >= 0)
+        fail($sformatf("%s before the CA codes were reloaded", seq.cmd.name()));
     end
   end
 

@@ -12,6 +12,7 @@ rtl/lx_fsc_chg.sv
 rtl/lx_fsc_peer.sv
 rtl/lx_fsc_clock.sv
 rtl/lx_fsc_result.sv
+rtl/lx_fsc_trn.sv
 rtl/lx_fsc.sv
 rtl/chk/lx_chk_arm.sv
 rtl/chk/lx_fsc_chk.sv

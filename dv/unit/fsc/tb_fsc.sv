@@ -98,6 +98,15 @@ module tb_fsc;
   logic          reset_n_f;
   lx_evt_t       evt_l;
   lx_evt_t       evt_f;
+  logic          trn_req_l;
+  logic          trn_grant_l;
+  logic          trn_revoke_l;
+  logic          trn_change_l;
+  logic    [7:0] trn_desc_l;
+  logic          trn_grant_f;
+  logic          trn_revoke_f;
+  logic          trn_change_f;
+  logic    [7:0] trn_desc_f;
 
   lx_cfg_if cfg_l ();
   lx_seq_if seq_l ();
@@ -130,71 +139,81 @@ module tb_fsc;
   assign to_f_cmd   = scripted ? script_cmd : l_cmd;
 
   lx_fsc u_lead (
-      .clk           (clk),
-      .rst_in_n      (rst_l_n),
-      .cfg           (cfg_l),
-      .seq           (seq_l),
-      .role_i        (role_lead),
-      .dvfs_req_i    (dvfs_req_l),
-      .dvfs_point_i  (dvfs_point_l),
-      .dvfs_ack_o    (dvfs_ack_l),
-      .dvfs_status_o (dvfs_status_l),
-      .pmic_req_o    (pmic_req),
-      .pmic_vsel_o   (pmic_vsel),
-      .pmic_ack_i    (pmic_ack),
-      .pmic_nack_i   (pmic_nack),
-      .clkc_req_o    (clkc_req),
-      .clkc_sel_o    (clkc_sel),
-      .clkc_ack_i    (clkc_ack),
-      .clkc_nack_i   (clkc_nack),
-      .peer_req_o    (l_req),
-      .peer_point_o  (l_point),
-      .peer_tag_o    (l_tag),
-      .peer_cmd_o    (l_cmd),
-      .peer_park_o   (l_park),
-      .peer_done_o   (l_done),
-      .peer_req_i    (f_req),
-      .peer_point_i  (f_point),
-      .peer_tag_i    (to_l_tag),
-      .peer_cmd_i    (f_cmd),
-      .peer_park_i   (to_l_park),
-      .peer_done_i   (to_l_done),
-      .dram_reset_n_o(reset_n_l),
-      .evt_o         (evt_l)
+      .clk             (clk),
+      .rst_in_n        (rst_l_n),
+      .cfg             (cfg_l),
+      .seq             (seq_l),
+      .role_i          (role_lead),
+      .dvfs_req_i      (dvfs_req_l),
+      .dvfs_point_i    (dvfs_point_l),
+      .dvfs_ack_o      (dvfs_ack_l),
+      .dvfs_status_o   (dvfs_status_l),
+      .pmic_req_o      (pmic_req),
+      .pmic_vsel_o     (pmic_vsel),
+      .pmic_ack_i      (pmic_ack),
+      .pmic_nack_i     (pmic_nack),
+      .clkc_req_o      (clkc_req),
+      .clkc_sel_o      (clkc_sel),
+      .clkc_ack_i      (clkc_ack),
+      .clkc_nack_i     (clkc_nack),
+      .peer_req_o      (l_req),
+      .peer_point_o    (l_point),
+      .peer_tag_o      (l_tag),
+      .peer_cmd_o      (l_cmd),
+      .peer_park_o     (l_park),
+      .peer_done_o     (l_done),
+      .peer_req_i      (f_req),
+      .peer_point_i    (f_point),
+      .peer_tag_i      (to_l_tag),
+      .peer_cmd_i      (f_cmd),
+      .peer_park_i     (to_l_park),
+      .peer_done_i     (to_l_done),
+      .trn_req_i       (trn_req_l),
+      .trn_grant_o     (trn_grant_l),
+      .trn_revoke_o    (trn_revoke_l),
+      .trn_change_o    (trn_change_l),
+      .trn_desc_value_o(trn_desc_l),
+      .dram_reset_n_o  (reset_n_l),
+      .evt_o           (evt_l)
   );
 
   lx_fsc u_follow (
-      .clk           (clk),
-      .rst_in_n      (rst_f_n),
-      .cfg           (cfg_f),
-      .seq           (seq_f),
-      .role_i        (ROLE_FOLLOWER),
-      .dvfs_req_i    (dvfs_req_f),
-      .dvfs_point_i  (dvfs_point_f),
-      .dvfs_ack_o    (dvfs_ack_f),
-      .dvfs_status_o (dvfs_status_f),
-      .pmic_req_o    (pmic_req_f),
-      .pmic_vsel_o   (pmic_vsel_f),
-      .pmic_ack_i    (1'b0),
-      .pmic_nack_i   (1'b0),
-      .clkc_req_o    (clkc_req_f),
-      .clkc_sel_o    (clkc_sel_f),
-      .clkc_ack_i    (1'b0),
-      .clkc_nack_i   (1'b0),
-      .peer_req_o    (f_req),
-      .peer_point_o  (f_point),
-      .peer_tag_o    (f_tag),
-      .peer_cmd_o    (f_cmd),
-      .peer_park_o   (f_park),
-      .peer_done_o   (f_done),
-      .peer_req_i    (to_f_req),
-      .peer_point_i  (to_f_point),
-      .peer_tag_i    (to_f_tag),
-      .peer_cmd_i    (to_f_cmd),
-      .peer_park_i   (l_park),
-      .peer_done_i   (l_done),
-      .dram_reset_n_o(reset_n_f),
-      .evt_o         (evt_f)
+      .clk             (clk),
+      .rst_in_n        (rst_f_n),
+      .cfg             (cfg_f),
+      .seq             (seq_f),
+      .role_i          (ROLE_FOLLOWER),
+      .dvfs_req_i      (dvfs_req_f),
+      .dvfs_point_i    (dvfs_point_f),
+      .dvfs_ack_o      (dvfs_ack_f),
+      .dvfs_status_o   (dvfs_status_f),
+      .pmic_req_o      (pmic_req_f),
+      .pmic_vsel_o     (pmic_vsel_f),
+      .pmic_ack_i      (1'b0),
+      .pmic_nack_i     (1'b0),
+      .clkc_req_o      (clkc_req_f),
+      .clkc_sel_o      (clkc_sel_f),
+      .clkc_ack_i      (1'b0),
+      .clkc_nack_i     (1'b0),
+      .peer_req_o      (f_req),
+      .peer_point_o    (f_point),
+      .peer_tag_o      (f_tag),
+      .peer_cmd_o      (f_cmd),
+      .peer_park_o     (f_park),
+      .peer_done_o     (f_done),
+      .peer_req_i      (to_f_req),
+      .peer_point_i    (to_f_point),
+      .peer_tag_i      (to_f_tag),
+      .peer_cmd_i      (to_f_cmd),
+      .peer_park_i     (l_park),
+      .peer_done_i     (l_done),
+      .trn_req_i       (1'b0),
+      .trn_grant_o     (trn_grant_f),
+      .trn_revoke_o    (trn_revoke_f),
+      .trn_change_o    (trn_change_f),
+      .trn_desc_value_o(trn_desc_f),
+      .dram_reset_n_o  (reset_n_f),
+      .evt_o           (evt_f)
   );
 
   fsc_env u_env_l (
@@ -1473,6 +1492,525 @@ module tb_fsc;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Training windows
+  // ---------------------------------------------------------------------------
+  // The testbench plays the leader's engine on trn_req_l. The leader's model
+  // logs the reloads of a window beside its commands.
+  localparam int WIN_LIMIT = 3000;
+  localparam int WIN_LONGEST = 40;
+  localparam int WIN_RELEASE = 12;
+  localparam int POST_HOLD = 30;
+
+  // The bank unit answers a sequence command a cycle after its request at
+  // the earliest, and the command reaches the pins two cycles after the
+  // answer. A replay requested in g + 3 therefore reaches them in g + 6 or
+  // later. Queued work let go in cycle y reaches the pins in y + 3, so RD, WR
+  // and MRR meet g + 12 once the stop falls in g + 10 or later.
+  localparam int REPLAY_REQ_AFTER = 3;
+  localparam int STOP_AFTER = 10;
+
+  bit     post_engine;
+  int     post_count;
+  longint grant_rises     [$];
+  longint grant_falls     [$];
+  longint revoke_rises    [$];
+  longint revoke_falls    [$];
+  longint change_pulses   [$];
+  longint req_lows        [$];
+  longint replay_reqs     [$];
+  longint replay_acks     [$];
+  longint reload_cas      [$];
+  longint reload_rests    [$];
+  longint rest_dones      [$];
+  longint stop_falls      [$];
+  longint adm_falls       [$];
+  longint final_acks      [$];
+  longint timeouts        [$];
+  longint causes          [$];
+  longint mr_pulses       [$];
+  longint dvfs_rises      [$];
+  logic   win_grant_q;
+  logic   win_revoke_q;
+  logic   win_req_q;
+  logic   win_stop_q;
+  logic   win_adm_q;
+  logic   win_cause_q;
+  logic   win_dvfs_q;
+  bit     await_replay;
+  bit     replay_req_seen;
+
+  function automatic bit desc_request();
+    return seq_l.cmd_req && seq_l.cmd == CMD_MRW && seq_l.cmd_mr_addr == SP_ADDR;
+  endfunction
+
+  // The causes that the testbench drives: the revoke level and a clear of
+  // the window enable
+  function automatic bit driven_cause();
+    return u_env_l.at_revoke || (trn_grant_l && !u_env_l.gcfg.trn_win_en &&
+                                 !u_env_l.gcfg.trn_post_en);
+  endfunction
+
+  always @(posedge clk) begin
+    win_grant_q  <= trn_grant_l;
+    win_revoke_q <= trn_revoke_l;
+    win_req_q    <= trn_req_l;
+    win_stop_q   <= seq_l.trn_stop;
+    win_adm_q    <= seq_l.adm_stop;
+    win_cause_q  <= driven_cause();
+    win_dvfs_q   <= dvfs_req_l;
+    if (trn_grant_l && !win_grant_q) grant_rises.push_back(cycle);
+    if (!trn_grant_l && win_grant_q) begin
+      grant_falls.push_back(cycle);
+      await_replay    <= 1'b1;
+      replay_req_seen <= 1'b0;
+    end
+    if (trn_revoke_l && !win_revoke_q) revoke_rises.push_back(cycle);
+    if (!trn_revoke_l && win_revoke_q) revoke_falls.push_back(cycle);
+    if (trn_change_l) change_pulses.push_back(cycle);
+    if (!trn_req_l && win_req_q) req_lows.push_back(cycle);
+    if (await_replay && desc_request() && !replay_req_seen) begin
+      replay_reqs.push_back(cycle);
+      replay_req_seen <= 1'b1;
+    end
+    if (await_replay && desc_request() && seq_l.cmd_ack) begin
+      replay_acks.push_back(cycle);
+      await_replay <= 1'b0;
+    end
+    if (seq_l.dly_reload_ca) reload_cas.push_back(cycle);
+    if (seq_l.dly_reload_rest) reload_rests.push_back(cycle);
+    if (u_env_l.reload_done) rest_dones.push_back(cycle);
+    if (!seq_l.trn_stop && win_stop_q) stop_falls.push_back(cycle);
+    if (!seq_l.adm_stop && win_adm_q) adm_falls.push_back(cycle);
+    if (seq_l.cmd_req && seq_l.cmd_ack && seq_l.cmd_switch) final_acks.push_back(cycle);
+    if (evt_l.trn_timeout) timeouts.push_back(cycle);
+    if (driven_cause() && !win_cause_q) causes.push_back(cycle);
+    if (seq_l.fw_mr_req) mr_pulses.push_back(cycle);
+    if (dvfs_req_l && !win_dvfs_q) dvfs_rises.push_back(cycle);
+
+    // Engine of a post-change window: the request rises in the cycle after
+    // the change pulse and falls POST_HOLD cycles into the grant
+    if (post_engine && trn_change_l) trn_req_l <= 1'b1;
+    if (post_engine && trn_grant_l) begin
+      post_count <= post_count + 1;
+      if (post_count == POST_HOLD - 1) trn_req_l <= 1'b0;
+    end else begin
+      post_count <= 0;
+    end
+  end
+
+  task automatic clear_win_stamps();
+    grant_rises.delete();
+    grant_falls.delete();
+    revoke_rises.delete();
+    revoke_falls.delete();
+    change_pulses.delete();
+    req_lows.delete();
+    replay_reqs.delete();
+    replay_acks.delete();
+    reload_cas.delete();
+    reload_rests.delete();
+    rest_dones.delete();
+    stop_falls.delete();
+    adm_falls.delete();
+    final_acks.delete();
+    timeouts.delete();
+    causes.delete();
+    mr_pulses.delete();
+    dvfs_rises.delete();
+  endtask
+
+  task automatic win_config(input bit win_en, input bit post_en, input int longest,
+                            input int release_limit);
+    lx_gcfg_t g;
+    g             = u_env_l.gcfg;
+    g.trn_win_en  = win_en;
+    g.trn_post_en = post_en;
+    g.trn_longest = 16'(longest);
+    g.trn_release = 16'(release_limit);
+    u_env_l.gcfg  = g;
+  endtask
+
+  // The replay sends the value the leader last sent to the descriptor
+  function automatic logic [7:0] replay_value(model_t m);
+    return with_selects(m.desc, m.op, m.op);
+  endfunction
+
+  function automatic void push_release(ref string q[$], input model_t m);
+    q.push_back("RELOAD CA");
+    q.push_back(mrw_text(SP_ADDR, replay_value(m)));
+    q.push_back("RELOAD REST");
+  endfunction
+
+  task automatic wait_grant(input string what);
+    int waited;
+    waited = 0;
+    while (!trn_grant_l && waited < WIN_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(trn_grant_l, {what, ": no grant"});
+  endtask
+
+  task automatic wait_revoke(input string what);
+    int waited;
+    waited = 0;
+    while (!trn_revoke_l && waited < WIN_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(trn_revoke_l, {what, ": no revoke"});
+  endtask
+
+  // Release by the engine, then the end of the reload
+  task automatic release_and_settle(input string what);
+    int waited;
+    @(posedge clk);
+    trn_req_l <= 1'b0;
+    waited = 0;
+    while ((trn_grant_l || seq_l.trn_stop) && waited < WIN_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(!seq_l.trn_stop, {what, ": stop not released"});
+    cycles(3);
+  endtask
+
+  // Reload after window n, with g the first cycle of the grant low
+  task automatic check_release(input string what, input int n);
+    longint g;
+    if (grant_falls.size() <= n || replay_reqs.size() <= n || replay_acks.size() <= n ||
+        reload_rests.size() <= n || stop_falls.size() <= n || rest_dones.size() <= n) begin
+      fail($sformatf("%s: reload of window %0d incomplete", what, n));
+      return;
+    end
+    g = grant_falls[n];
+    check(reload_cas.size() > n && reload_cas[n] == g, $sformatf(
+          "%s: CA reload not started as the grant fell in %0d", what, g));
+    check(replay_reqs[n] >= g + REPLAY_REQ_AFTER, $sformatf(
+          "%s: replay requested in %0d, grant fell in %0d", what, replay_reqs[n], g));
+    check(reload_rests[n] > replay_acks[n], $sformatf(
+          "%s: other codes reloaded in %0d, replay issued in %0d",
+          what,
+          reload_rests[n],
+          replay_acks[n]
+          ));
+    check(stop_falls[n] >= g + STOP_AFTER && stop_falls[n] > rest_dones[n], $sformatf(
+          "%s: queued work let go in %0d, grant fell in %0d, codes in by %0d",
+          what,
+          stop_falls[n],
+          g,
+          rest_dones[n]
+          ));
+  endtask
+
+  task automatic check_window_end(input string what, input string expected[$]);
+    compare(what, u_env_l.log, expected);
+    check(trn_desc_l == replay_value(model_l), $sformatf(
+          "%s: descriptor value %02h, last sent %02h", what, trn_desc_l, replay_value(model_l)));
+    check(u_env_l.errors == 0, {what, ": model error"});
+    u_env_l.errors = 0;
+  endtask
+
+  // A window on an idle channel with debt to pay and the bank unit busy
+  task automatic win_plain(input string what, input int debt, input int busy, input int hold);
+    string  expected   [$];
+    longint free_cycle;
+    $display("%0t: %s", $time, what);
+    clear_stamps();
+    clear_win_stamps();
+    u_env_l.debt_left   = u_env_l.pay_cycles + debt;
+    u_env_l.quiet_stuck = busy > 0;
+    expected.push_back("CMD_PREA");
+    push_release(expected, model_l);
+    @(posedge clk);
+    trn_req_l <= 1'b1;
+    free_cycle = -1;
+    if (busy > 0) begin
+      while (!seq_l.trn_hold) @(posedge clk);
+      cycles(busy);
+      check(!trn_grant_l, {what, ": grant while the bank unit is not quiet"});
+      free_cycle          = cycle;
+      u_env_l.quiet_stuck = 1'b0;
+    end
+    wait_grant(what);
+    check(u_env_l.log.size() == 1 && u_env_l.log[0] == "CMD_PREA", {
+          what, ": grant before the PREA or after another command"});
+    check(u_env_l.pay_cycles >= u_env_l.debt_left, {what, ": grant before the debt was paid"});
+    check(seq_l.trn_grant && seq_l.trn_stop && seq_l.trn_hold && seq_l.ref_hold && seq_l.dly_hold, {
+          what, ": units not held in the window"});
+    cycles(hold);
+    check(revoke_rises.size() == 0, {what, ": revoke with no cause"});
+    release_and_settle(what);
+    check(grant_falls.size() == 1 && grant_falls[0] == req_lows[0] + 1, $sformatf(
+          "%s: grant fell %0d cycles after the release", what, grant_falls[0] - req_lows[0]));
+    check(free_cycle < 0 || (grant_rises.size() == 1 && grant_rises[0] > free_cycle), $sformatf(
+          "%s: grant in %0d, quiet from %0d", what, grant_rises[0], free_cycle));
+    check_release(what, 0);
+    check_window_end(what, expected);
+  endtask
+
+  // A window ended by a revoke cause that the testbench raises after hold
+  // cycles. The engine releases lag cycles after the revoke.
+  localparam int CAUSE_LONGEST = 0;
+  localparam int CAUSE_REFRESH = 1;
+  localparam int CAUSE_ENABLE = 2;
+  localparam int CAUSE_MR = 3;
+  localparam int CAUSE_CHANGE = 4;
+
+  task automatic win_revoke(input string what, input int why, input int hold, input int lag);
+    string        expected[$];
+    logic   [5:0] status;
+    int           target;
+    longint       limit;
+    $display("%0t: %s", $time, what);
+    clear_stamps();
+    clear_win_stamps();
+    win_config(1'b1, 1'b0, (why == CAUSE_LONGEST) ? WIN_LONGEST : 1000, 200);
+    expected.push_back("CMD_PREA");
+    push_release(expected, model_l);
+    target = (model_l.point == 0) ? 1 : 0;
+    @(posedge clk);
+    trn_req_l <= 1'b1;
+    wait_grant(what);
+    if (why != CAUSE_LONGEST) begin
+      cycles(hold);
+      @(posedge clk);
+      case (why)
+        CAUSE_REFRESH: u_env_l.at_revoke = 1'b1;
+        CAUSE_ENABLE:  win_config(1'b0, 1'b0, 1000, 200);
+        default:       ;
+      endcase
+    end
+    fork
+      begin
+        if (why == CAUSE_MR) begin
+          push_mrw(expected, model_l, 8'd30, 8'h5c, model_l.op, model_l.op);
+          fw_mr_leader(1'b0, 8'd30, 8'h5c);
+        end
+        if (why == CAUSE_CHANGE) begin
+          expect_change(expected, model_l, u_env_l.tables[target], target, END_DONE);
+          request(target, status);
+          check(status == {CAUSE_NONE, DVFS_DONE}, {what, ": change after the window"});
+        end
+      end
+      begin
+        wait_revoke(what);
+        cycles(lag);
+        @(posedge clk);
+        trn_req_l <= 1'b0;
+      end
+    join
+    if (why == CAUSE_MR) wait_mr_idle();
+    release_and_settle(what);
+    u_env_l.at_revoke = 1'b0;
+    win_config(1'b1, 1'b0, 1000, 200);
+    cycles(6);
+
+    check(revoke_rises.size() == 1 && grant_rises.size() == 1, {what, ": one grant and revoke"});
+    case (why)
+      CAUSE_LONGEST:
+      check(revoke_rises[0] == grant_rises[0] + WIN_LONGEST, $sformatf(
+            "%s: revoke %0d cycles into the window", what, revoke_rises[0] - grant_rises[0]));
+      CAUSE_MR:
+      check(mr_pulses.size() == 1 && revoke_rises[0] == mr_pulses[0] + 1, {
+            what, ": revoke not in the cycle after the MRCMD write"});
+      CAUSE_CHANGE:
+      check(
+          dvfs_rises.size() == 1 && revoke_rises[0] > dvfs_rises[0] &&
+              revoke_rises[0] <= dvfs_rises[0] + 5,
+          {what, ": revoke not on the change request"});
+      default:
+      check(causes.size() >= 1 && revoke_rises[0] == causes[0] + 1, {
+            what, ": revoke not in the cycle after its cause"});
+    endcase
+    check(
+        grant_falls.size() == 1 && grant_falls[0] == req_lows[0] + 1 &&
+            revoke_falls.size() == 1 && revoke_falls[0] == grant_falls[0],
+        {what, ": grant and revoke do not fall together after the release"});
+    check(timeouts.size() == 0, {what, ": take-back on a release"});
+    check_release(what, 0);
+    check_window_end(what, expected);
+  endtask
+
+  // An engine that does not release: the channel is taken back, and no grant
+  // follows until the request has been low
+  task automatic win_takeback(input string what);
+    string expected[$];
+    $display("%0t: %s", $time, what);
+    clear_stamps();
+    clear_win_stamps();
+    win_config(1'b1, 1'b0, WIN_LONGEST, WIN_RELEASE);
+    expected.push_back("CMD_PREA");
+    push_release(expected, model_l);
+    @(posedge clk);
+    trn_req_l <= 1'b1;
+    wait_grant(what);
+    wait_revoke(what);
+    cycles(WIN_RELEASE + 40);
+    check(
+        revoke_rises.size() == 1 && grant_falls.size() == 1 &&
+            grant_falls[0] == revoke_rises[0] + WIN_RELEASE + 1,
+        {what, ": channel not taken back at the release limit"});
+    check(timeouts.size() == 1 && events_l.trn_timeout, {what, ": no TRN_TIMEOUT"});
+    check(!seq_l.trn_stop && grant_rises.size() == 1, {what, ": granted again with no low sample"});
+    check_release(what, 0);
+    check_window_end(what, expected);
+
+    // A low sample, then a new window
+    expected.push_back("CMD_PREA");
+    push_release(expected, model_l);
+    @(posedge clk);
+    trn_req_l <= 1'b0;
+    @(posedge clk);
+    trn_req_l <= 1'b1;
+    wait_grant(what);
+    cycles(5);
+    release_and_settle(what);
+    check(grant_rises.size() == 2 && timeouts.size() == 1, {what, ": window after the low sample"});
+    check_release(what, 1);
+    check_window_end({what, ", next window"}, expected);
+    win_config(1'b1, 1'b0, 1000, 200);
+  endtask
+
+  // A window given up in its preparation, and windows held back by a
+  // firmware code access or a disabled enable
+  task automatic win_held(input string what);
+    string expected[$];
+    $display("%0t: %s", $time, what);
+    clear_stamps();
+    clear_win_stamps();
+
+    // Request dropped while the debt is paid
+    u_env_l.debt_left = u_env_l.pay_cycles + 1000;
+    expected.push_back("CMD_PREA");
+    @(posedge clk);
+    trn_req_l <= 1'b1;
+    while (!seq_l.ref_payoff) @(posedge clk);
+    cycles(5);
+    @(posedge clk);
+    trn_req_l <= 1'b0;
+    cycles(10);
+    check(!seq_l.trn_stop && !seq_l.pm_block && grant_rises.size() == 0, {
+          what, ": preparation not given up"});
+    u_env_l.debt_left = u_env_l.pay_cycles;
+
+    // A firmware code access, then the enable, hold the window back
+    u_env_l.dly_busy  = 1'b1;
+    @(posedge clk);
+    trn_req_l <= 1'b1;
+    cycles(60);
+    check(!seq_l.trn_stop && grant_rises.size() == 0, {what, ": window during a DLYCMD"});
+    win_config(1'b0, 1'b0, 1000, 200);
+    u_env_l.dly_busy = 1'b0;
+    cycles(60);
+    check(!seq_l.trn_stop && grant_rises.size() == 0, {what, ": window while disabled"});
+    clear_win_stamps();
+    win_config(1'b1, 1'b0, 1000, 200);
+    expected.push_back("CMD_PREA");
+    push_release(expected, model_l);
+    wait_grant(what);
+    release_and_settle(what);
+    check_release(what, 0);
+    check_window_end(what, expected);
+  endtask
+
+  // Post-change window, or none when the engine does not ask
+  task automatic win_post(input string what, input bit engine);
+    string        expected[$];
+    logic   [5:0] status;
+    int           target;
+    longint       tfc_end;
+    $display("%0t: %s", $time, what);
+    clear_stamps();
+    clear_win_stamps();
+    win_config(1'b0, 1'b1, 1000, 200);
+    post_engine                        = engine;
+    target                             = (model_l.point == 2) ? 1 : 2;
+    u_env_l.tables[target].timing.t_fc = TIM_W'(40);
+    expect_change(expected, model_l, u_env_l.tables[target], target, END_DONE);
+    if (engine) push_release(expected, model_l);
+    request(target, status);
+    cycles(20);
+    post_engine = 1'b0;
+    check(status == {CAUSE_NONE, DVFS_DONE}, {what, ": change status"});
+    check(
+        final_acks.size() == 1 && change_pulses.size() == 1 &&
+            change_pulses[0] == final_acks[0] + 1,
+        {what, ": change pulse not after the final descriptor write"});
+    if (engine) begin
+      tfc_end = final_acks[0] + whole_cycles(TIM_W'(40));
+      check(grant_rises.size() == 1 && grant_rises[0] > tfc_end, $sformatf(
+            "%s: grant in %0d, tFC ends in %0d", what, grant_rises[0], tfc_end));
+      check(grant_falls.size() == 1 && adm_falls.size() == 1 && adm_falls[0] == grant_falls[0] + 1,
+            {what, ": admission not resumed in the cycle after the grant fell"});
+      check(ack_cycle > grant_falls[0], {what, ": change acknowledged inside the window"});
+      check_release(what, 0);
+    end else begin
+      check(grant_rises.size() == 0, {what, ": window with no request"});
+    end
+    check_window_end(what, expected);
+    check(seq_l.cur_point == 2'(target), {what, ": point"});
+    win_config(1'b1, 1'b0, 1000, 200);
+  endtask
+
+  // An aborted change pulses as it resumes admission
+  task automatic win_abort_pulse(input string what);
+    answer_e answers[4];
+    int      target;
+    clear_win_stamps();
+    answers = '{ANSWER_ACK, ANSWER_NACK, ANSWER_ACK, ANSWER_ACK};
+    target  = (model_l.point == 0) ? 3 : 0;
+    run_change(what, target, answers, END_PARKED_ABORT, END_PARKED_ABORT, DVFS_ABORTED,
+               u_env_l.tables[target].tck_ps < u_env_l.tables[model_l.point].tck_ps ?
+               CAUSE_CLK_NACK : CAUSE_PMIC_NACK);
+    check(change_pulses.size() == 1 && adm_falls.size() == 1 && change_pulses[0] == adm_falls[0], {
+          what, ": no change pulse as admission resumed"});
+  endtask
+
+  // A request held high through a reset is not granted until it falls
+  task automatic win_after_reset(input string what);
+    $display("%0t: %s", $time, what);
+    @(posedge clk);
+    trn_req_l <= 1'b1;
+    do_reset(ROLE_STANDALONE);
+    check(!trn_grant_l && !trn_revoke_l, {what, ": grant or revoke in reset"});
+    do_init(1);
+    clear_win_stamps();
+    win_config(1'b1, 1'b0, 1000, 200);
+    cycles(100);
+    check(grant_rises.size() == 0 && !seq_l.trn_stop, {what, ": grant with no low sample"});
+    @(posedge clk);
+    trn_req_l <= 1'b0;
+    @(posedge clk);
+    trn_req_l <= 1'b1;
+    wait_grant(what);
+    release_and_settle(what);
+    check(grant_rises.size() == 1, {what, ": no grant after the low sample"});
+  endtask
+
+  task automatic window_tests();
+    $display("%0d checks passed before the window cases", passed);
+    post_engine     = 1'b0;
+    u_env_l.ack_max = 2;
+    win_after_reset("window after a reset with the request high");
+    u_env_l.log.delete();
+    win_plain("window, idle channel", 0, 0, 20);
+    win_plain("window with debt to pay", 9, 0, 5);
+    win_plain("window behind a busy bank unit", 0, 7, 5);
+    win_revoke("revoke at the longest window", CAUSE_LONGEST, 0, 4);
+    win_revoke("revoke at the refresh level", CAUSE_REFRESH, 12, 2);
+    win_revoke("revoke when the enable is cleared", CAUSE_ENABLE, 8, 0);
+    win_revoke("revoke for a firmware MR command", CAUSE_MR, 6, 3);
+    win_revoke("revoke for a change request", CAUSE_CHANGE, 6, 5);
+    win_takeback("take-back at the release limit");
+    win_held("windows held back");
+    win_post("post-change window", 1'b1);
+    win_post("change with no post-change request", 1'b0);
+    win_abort_pulse("change pulse of an aborted change");
+    win_config(1'b0, 1'b0, 0, 0);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -1498,6 +2036,8 @@ module tb_fsc;
     dvfs_point_l = '0;
     dvfs_req_f = 1'b0;
     dvfs_point_f = '0;
+    trn_req_l = 1'b0;
+    post_engine = 1'b0;
     {seq_l.fw_init_req, seq_l.fw_boot_point, seq_l.fw_mr_req} = '0;
     {seq_l.fw_mr_read, seq_l.fw_mr_addr, seq_l.fw_mr_data} = '0;
     {seq_f.fw_init_req, seq_f.fw_boot_point, seq_f.fw_mr_req} = '0;
@@ -1805,6 +2345,10 @@ module tb_fsc;
                '{ANSWER_ACK, ANSWER_NACK, ANSWER_ACK, ANSWER_ACK}, END_PARKED_ABORT,
                END_PARKED_ABORT, DVFS_ABORTED, CAUSE_PMIC_NACK);
     clock_delay = -1;
+
+    // Training windows, on a standalone instance reset for them
+    set_clock_waits(1'b0);
+    window_tests();
 
     cycles(10);
     report();
