@@ -202,7 +202,20 @@ module lx_dmc
     output logic [DLY_IDX_W-1:0] phy_dly_idx,
     output logic [   CODE_W-1:0] phy_dly_wdata,
     input  logic                 phy_dly_ack,
-    input  logic [   CODE_W-1:0] phy_dly_rdata
+    input  logic [   CODE_W-1:0] phy_dly_rdata,
+
+    // Training engine
+    input  logic                 trn_req_i,
+    output logic                 trn_grant_o,
+    output logic                 trn_revoke_o,
+    input  logic                 trn_tab_valid_i,
+    output logic                 trn_tab_ready_o,
+    input  logic [DLY_IDX_W-1:0] trn_tab_idx_i,
+    input  logic [   CODE_W-1:0] trn_tab_code_i,
+    output logic [  POINT_W-1:0] trn_point_o,
+    output logic                 trn_change_o,
+    output logic [     MR_W-1:0] trn_desc_addr_o,
+    output logic [     MR_W-1:0] trn_desc_value_o
 );
 
   localparam int PORT_0 = 0;
@@ -265,6 +278,10 @@ module lx_dmc
   logic [NUM_PHASES-1:0][3:0] phyif_cmd;
   logic [NUM_PHASES-1:0]      phyif_wrdata_en;
   logic                       phyif_dly_req;
+  logic                       fsc_trn_grant;
+  logic                       fsc_trn_revoke;
+  logic                       fsc_trn_change;
+  logic                       optab_trn_ready;
 
   always_ff @(posedge clk) top_rst_n <= rst_n;
 
@@ -512,59 +529,68 @@ module lx_dmc
   end
 
   lx_optab u_optab (
-      .clk        (clk),
-      .rst_in_n   (top_rst_n),
-      .paddr      (paddr),
-      .psel       (psel),
-      .penable    (penable),
-      .pwrite     (pwrite),
-      .pwdata     (pwdata),
-      .pstrb      (pstrb),
-      .pprot      (pprot),
-      .prdata     (prdata),
-      .pready     (apb_pready),
-      .pslverr    (pslverr),
-      .role_i     (role_i),
-      .evt_i      (evt),
-      .irq_event_o(irq_event_o),
-      .irq_error_o(irq_error_o),
-      .cfg        (cfg),
-      .seq        (seq),
-      .dly        (dly)
+      .clk            (clk),
+      .rst_in_n       (top_rst_n),
+      .paddr          (paddr),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pprot          (pprot),
+      .prdata         (prdata),
+      .pready         (apb_pready),
+      .pslverr        (pslverr),
+      .trn_tab_valid_i(trn_tab_valid_i),
+      .trn_tab_ready_o(optab_trn_ready),
+      .trn_tab_idx_i  (trn_tab_idx_i),
+      .trn_tab_code_i (trn_tab_code_i),
+      .role_i         (role_i),
+      .evt_i          (evt),
+      .irq_event_o    (irq_event_o),
+      .irq_error_o    (irq_error_o),
+      .cfg            (cfg),
+      .seq            (seq),
+      .dly            (dly)
   );
 
   lx_fsc u_fsc (
-      .clk           (clk),
-      .rst_in_n      (top_rst_n),
-      .cfg           (cfg),
-      .seq           (seq),
-      .role_i        (role_i),
-      .dvfs_req_i    (dvfs_req_i),
-      .dvfs_point_i  (dvfs_point_i),
-      .dvfs_ack_o    (fsc_dvfs_ack),
-      .dvfs_status_o (dvfs_status_o),
-      .pmic_req_o    (fsc_pmic_req),
-      .pmic_vsel_o   (pmic_vsel_o),
-      .pmic_ack_i    (pmic_ack_i),
-      .pmic_nack_i   (pmic_nack_i),
-      .clkc_req_o    (fsc_clkc_req),
-      .clkc_sel_o    (clkc_sel_o),
-      .clkc_ack_i    (clkc_ack_i),
-      .clkc_nack_i   (clkc_nack_i),
-      .peer_req_o    (fsc_peer_req),
-      .peer_point_o  (fsc_peer_point),
-      .peer_tag_o    (fsc_peer_tag),
-      .peer_cmd_o    (fsc_peer_cmd),
-      .peer_park_o   (fsc_peer_park),
-      .peer_done_o   (fsc_peer_done),
-      .peer_req_i    (peer_req_i),
-      .peer_point_i  (peer_point_i),
-      .peer_tag_i    (peer_tag_i),
-      .peer_cmd_i    (peer_cmd_i),
-      .peer_park_i   (peer_park_i),
-      .peer_done_i   (peer_done_i),
-      .dram_reset_n_o(fsc_dram_reset_n),
-      .evt_o         (fsc_evt)
+      .clk             (clk),
+      .rst_in_n        (top_rst_n),
+      .cfg             (cfg),
+      .seq             (seq),
+      .role_i          (role_i),
+      .dvfs_req_i      (dvfs_req_i),
+      .dvfs_point_i    (dvfs_point_i),
+      .dvfs_ack_o      (fsc_dvfs_ack),
+      .dvfs_status_o   (dvfs_status_o),
+      .pmic_req_o      (fsc_pmic_req),
+      .pmic_vsel_o     (pmic_vsel_o),
+      .pmic_ack_i      (pmic_ack_i),
+      .pmic_nack_i     (pmic_nack_i),
+      .clkc_req_o      (fsc_clkc_req),
+      .clkc_sel_o      (clkc_sel_o),
+      .clkc_ack_i      (clkc_ack_i),
+      .clkc_nack_i     (clkc_nack_i),
+      .peer_req_o      (fsc_peer_req),
+      .peer_point_o    (fsc_peer_point),
+      .peer_tag_o      (fsc_peer_tag),
+      .peer_cmd_o      (fsc_peer_cmd),
+      .peer_park_o     (fsc_peer_park),
+      .peer_done_o     (fsc_peer_done),
+      .peer_req_i      (peer_req_i),
+      .peer_point_i    (peer_point_i),
+      .peer_tag_i      (peer_tag_i),
+      .peer_cmd_i      (peer_cmd_i),
+      .peer_park_i     (peer_park_i),
+      .peer_done_i     (peer_done_i),
+      .trn_req_i       (trn_req_i),
+      .trn_grant_o     (fsc_trn_grant),
+      .trn_revoke_o    (fsc_trn_revoke),
+      .trn_change_o    (fsc_trn_change),
+      .trn_desc_value_o(trn_desc_value_o),
+      .dram_reset_n_o  (fsc_dram_reset_n),
+      .evt_o           (fsc_evt)
   );
 
   // ---------------------------------------------------------------------------
@@ -599,5 +625,13 @@ module lx_dmc
   assign phy_cmd          = top_rst_n ? phyif_cmd : '{default: CMD_NOP};
   assign phy_wrdata_en    = top_rst_n ? phyif_wrdata_en : '0;
   assign phy_dly_req      = top_rst_n && phyif_dly_req;
+  assign trn_grant_o      = top_rst_n && fsc_trn_grant;
+  assign trn_revoke_o     = top_rst_n && fsc_trn_revoke;
+  assign trn_tab_ready_o  = top_rst_n && optab_trn_ready;
+  assign trn_change_o     = top_rst_n && fsc_trn_change;
+
+  // Training engine status
+  assign trn_point_o      = seq.cur_point;
+  assign trn_desc_addr_o  = cfg.gcfg.sp_addr;
 
 endmodule

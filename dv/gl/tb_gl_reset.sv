@@ -301,7 +301,18 @@ module tb_gl_reset;
       .phy_dly_idx     (phy_dly_idx),
       .phy_dly_wdata   (phy_dly_wdata),
       .phy_dly_ack     (1'b0),
-      .phy_dly_rdata   ('0)
+      .phy_dly_rdata   ('0),
+      .trn_req_i       (1'b0),
+      .trn_grant_o     (),
+      .trn_revoke_o    (),
+      .trn_tab_valid_i (1'b0),
+      .trn_tab_ready_o (),
+      .trn_tab_idx_i   ('0),
+      .trn_tab_code_i  ('0),
+      .trn_point_o     (),
+      .trn_change_o    (),
+      .trn_desc_addr_o (),
+      .trn_desc_value_o()
   );
 
   // ---------------------------------------------------------------------------
