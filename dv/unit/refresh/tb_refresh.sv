@@ -227,6 +227,9 @@ module tb_refresh;
   bit          start_command;
   bit          start_window;
   bit          win_checks;
+  bit          hold_to_urgent;
+  bit          urgent_seen;
+  int          win_urgent;
   int unsigned window_hold;
 
   always @(posedge clk) begin
@@ -248,6 +251,7 @@ module tb_refresh;
       seq.ref_restart   <= 1'b0;
       seq.ref_hold      <= 1'b0;
       seq.ref_payoff    <= 1'b0;
+      urgent_seen       <= 1'b0;
       refr.bank_pending <= '0;
       refr.bank_open    <= '0;
     end else begin
@@ -388,9 +392,17 @@ module tb_refresh;
             seq_left       <= window_hold;
           end
         end
+        // An urgent hold goes on for a few cycles once the debt is urgent
         SQ_WIN_HOLD: begin
-          if (seq_left > 0) seq_left <= seq_left - 1;
-          else begin
+          if (seq_left > 0) begin
+            seq_left <= seq_left - 1;
+          end else if (hold_to_urgent && !urgent_seen) begin
+            if (int'(dut.debt_q) >= win_urgent) begin
+              urgent_seen <= 1'b1;
+              seq_left    <= 4;
+            end
+          end else begin
+            urgent_seen    <= 1'b0;
             sequence_state <= SQ_NONE;
             seq.ref_hold   <= 1'b0;
             seq.pm_block   <= 1'b0;
@@ -935,11 +947,11 @@ module tb_refresh;
   // The levels of the specification, with plain divides: a release allowance
   // Ar, a window allowance Aw, the grant level max(U - Ar - Aw, 7 - PULLIN)
   // and the revoke level U - Ar, with U the all-bank urgent level
-  int          win_urgent;
   int          win_grant_level;
   int          win_revoke_level;
   int          win_longest;
   int unsigned win_hold_age;
+  bit          win_payoff_q;
   int unsigned win_stall;
   int unsigned count_win_cases;
   int unsigned count_win_paydown;
@@ -957,8 +969,10 @@ module tb_refresh;
 
       // Pay-down: REFAB only, none raised at or below the grant level unless
       // urgent, and done as soon as the debt is there with nothing standing
+      // A request raised in the cycle before the pay-down began is not its own
+      win_payoff_q <= seq.ref_payoff;
       if (seq.ref_payoff) begin
-        if (refr.ref_req && !ref_req_q) begin
+        if (refr.ref_req && !ref_req_q && win_payoff_q) begin
           count_win_paydown++;
           `FAIL_IF(!refr.ref_all || (debt_seen <= win_grant_level && !refr.ref_urgent),
                    $sformatf("pay-down refresh raised at debt %0d, grant level %0d", debt_seen,
@@ -984,7 +998,7 @@ module tb_refresh;
         if (win_hold_age + 1 < win_longest)
           `FAIL_IF(seq.ref_revoke, $sformatf(
                    "revoke for refresh %0d cycles into a window of %0d", win_hold_age, win_longest))
-        if (sequence_state == SQ_WIN_HOLD && seq_left == 0)
+        if (sequence_state == SQ_WIN_HOLD && seq_left == 0 && !hold_to_urgent)
           `FAIL_IF(debt > win_urgent, $sformatf(
                    "debt %0d above the urgent level %0d at the end of a window", debt, win_urgent))
       end else begin
@@ -1059,6 +1073,20 @@ module tb_refresh;
     `FAIL_IF(n >= 200000, $sformatf("window case %0d never ended", index))
     count_win_cases++;
 
+    // A second window held until the debt is urgent, which still raises no
+    // refresh
+    hold_to_urgent = 1'b1;
+    start_window   = 1'b1;
+    @(negedge clk);
+    start_window = 1'b0;
+    n            = 0;
+    while (n < 200000 && (sequence_state != SQ_NONE || seq.pm_block)) begin
+      @(negedge clk);
+      n++;
+    end
+    `FAIL_IF(n >= 200000, $sformatf("window case %0d, urgent hold, never ended", index))
+    hold_to_urgent = 1'b0;
+
     rst_n <= 1'b0;
     repeat (2) @(posedge clk);
     directed    = 1'b0;
@@ -1099,6 +1127,7 @@ module tb_refresh;
     count_win_paydown  = 0;
     count_win_revoke   = 0;
     win_checks         = 1'b0;
+    hold_to_urgent     = 1'b0;
     start_window       = 1'b0;
     window_hold        = 0;
     directed           = 1'b0;
