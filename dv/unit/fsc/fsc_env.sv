@@ -118,7 +118,8 @@ module fsc_env
     end
   end
 
-  // Reload after a window: the CA pair, then the other six codes
+  // Reload after a window: the CA pair, then the other six codes, each done
+  // as many cycles after its request as set, and at the earliest in the next
   always @(posedge clk) begin
     if (!rst_n) begin
       reload_ca_left <= -1;
@@ -130,7 +131,8 @@ module fsc_env
       reload_done    <= 1'b0;
       if (seq.dly_reload_ca) begin
         if (reload_ca_left >= 0 || reload_left >= 0) fail("reload of the CA codes during a reload");
-        reload_ca_left <= reload_ca_cycles;
+        if (reload_ca_cycles == 0) reload_ca_done <= 1'b1;
+        else reload_ca_left <= reload_ca_cycles - 1;
         log.push_back("RELOAD CA");
       end else if (reload_ca_left > 0) begin
         reload_ca_left <= reload_ca_left - 1;
@@ -140,7 +142,8 @@ module fsc_env
       end
       if (seq.dly_reload_rest) begin
         if (reload_ca_left >= 0 || reload_left >= 0) fail("reload of the other codes too early");
-        reload_left <= reload_rest_cycles;
+        if (reload_rest_cycles == 0) reload_done <= 1'b1;
+        else reload_left <= reload_rest_cycles - 1;
         log.push_back("RELOAD REST");
       end else if (reload_left > 0) begin
         reload_left <= reload_left - 1;

@@ -1795,6 +1795,9 @@ module tb_fsc;
       end
       begin
         wait_revoke(what);
+
+        // The enable set again leaves the revoke standing
+        if (why == CAUSE_ENABLE) win_config(1'b1, 1'b0, 1000, 200);
         cycles(lag);
         @(posedge clk);
         trn_req_l <= 1'b0;
@@ -1997,9 +2000,19 @@ module tb_fsc;
     win_plain("window, idle channel", 0, 0, 20);
     win_plain("window with debt to pay", 9, 0, 5);
     win_plain("window behind a busy bank unit", 0, 7, 5);
+
+    // A PHY and a bank unit that answer at once, so that only the gaps after
+    // the grant hold back the replay and the queued work
+    u_env_l.ack_max            = 0;
+    u_env_l.reload_ca_cycles   = 0;
+    u_env_l.reload_rest_cycles = 0;
+    win_plain("window with an immediate PHY", 0, 0, 3);
+    u_env_l.ack_max            = 2;
+    u_env_l.reload_ca_cycles   = 3;
+    u_env_l.reload_rest_cycles = 6;
     win_revoke("revoke at the longest window", CAUSE_LONGEST, 0, 4);
     win_revoke("revoke at the refresh level", CAUSE_REFRESH, 12, 2);
-    win_revoke("revoke when the enable is cleared", CAUSE_ENABLE, 8, 0);
+    win_revoke("revoke when the enable is cleared", CAUSE_ENABLE, 8, 4);
     win_revoke("revoke for a firmware MR command", CAUSE_MR, 6, 3);
     win_revoke("revoke for a change request", CAUSE_CHANGE, 6, 5);
     win_takeback("take-back at the release limit");
