@@ -22,6 +22,11 @@ UNITS = {
     "refresh": "rtl/lx_refresh*.sv",
     "optab": "rtl/lx_optab*.sv",
     "fsc": "rtl/lx_fsc*.sv",
+    "trn_mux": "rtl/lx_trn_mux.sv",
+    "trn_eval": "rtl/lx_trn_eval.sv",
+    "trn_seq": "rtl/lx_trn_seq*.sv",
+    "trn_regs": "rtl/lx_trn_regs.sv",
+    "trn_op": "rtl/lx_trn_op.sv",
 }
 
 # Test that runs against each unit's mutants
@@ -89,21 +94,24 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="largs")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--units", default=",".join(list(UNITS)[:7]),
+                        help="comma-separated units to draw from")
     args = parser.parse_args()
+    units = args.units.split(",")
 
     pool = []
-    for unit, glob in UNITS.items():
-        pool += candidates(unit, glob)
+    for unit in units:
+        pool += candidates(unit, UNITS[unit])
     control = shuffle([row for row in pool if row.endswith("control")], args.seed)
     data = shuffle([row for row in pool if row.endswith("data")], args.seed)
 
     # Spread the draw over the units in turn, half control and half data
     picked = []
     for group in (control, data):
-        queues = {unit: [row for row in group if row.split("\t")[0] == unit] for unit in UNITS}
+        queues = {unit: [row for row in group if row.split("\t")[0] == unit] for unit in units}
         taken = 0
         while taken < args.count // 2 and any(queues.values()):
-            for unit in UNITS:
+            for unit in units:
                 if queues[unit] and taken < args.count // 2:
                     picked.append(queues[unit].pop(0))
                     taken += 1
