@@ -175,6 +175,7 @@ module lx_trn
   lx_trn_op u_op (
       .clk     (clk),
       .rst_in_n(top_rst_n),
+      .grant_i (trn_grant_i),
       .cfg     (cfg),
       .op      (op),
       .cmp     (cmp),

@@ -9,6 +9,8 @@ module lx_trn_op
     input logic clk,
     input logic rst_in_n,
 
+    input logic grant_i,
+
     lx_trn_cfg_if.dst cfg,
     lx_trn_op_if.op   op,
     lx_trn_cmp_if.op  cmp,

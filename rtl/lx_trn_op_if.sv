@@ -7,35 +7,41 @@ interface lx_trn_op_if;
   import lx_trn_pkg::*;
 
   // Request, held with its fields until done
-  logic                                   req;
-  lx_trn_op_e                             kind;
-  logic       [  POINT_W-1:0]             point;
-  logic                                   code_set;
-  logic       [   KIND_W-1:0]             code_kind;
-  logic       [NUM_LANES-1:0][CODE_W-1:0] code;
-  logic       [ REPEAT_W-1:0]             repeats;
-  logic       [NUM_LANES-1:0]             lane_mask;
-  logic       [     MR_W-1:0]             mr_addr;
-  logic       [     MR_W-1:0]             mr_data;
+  logic                                    req;
+  lx_trn_op_e                              kind;
+  lx_trn_mrw_e                             mrw;
+  logic        [  POINT_W-1:0]             point;
+  logic                                    code_set;
+  logic        [   KIND_W-1:0]             code_kind;
+  logic        [NUM_LANES-1:0][CODE_W-1:0] code;
+  logic        [ REPEAT_W-1:0]             repeats;
+  logic        [NUM_LANES-1:0]             lane_mask;
+  logic        [     MR_W-1:0]             mr_addr;
+  logic        [     MR_W-1:0]             mr_data;
 
   // Level: issue nothing more, and finish with done once nothing is in flight
-  logic                                   stop;
+  logic                                    stop;
 
   // Completion, one-cycle pulse with its lane flags and data
-  logic                                   done;
-  logic       [NUM_LANES-1:0]             lane_pass;
-  logic       [NUM_LANES-1:0][ RET_W-1:0] data;
+  logic                                    done;
+  logic        [NUM_LANES-1:0]             lane_pass;
+  logic        [NUM_LANES-1:0][ RET_W-1:0] data;
 
   // A read of the engine not whole by its deadline
-  logic                                   missing;
+  logic                                    missing;
 
-  // No read or write data in flight, no delay-code request pending, and every
-  // gap from the engine's commands allows any command
-  logic                                   idle;
+  // DRAM in command-bus training, from the entry MRW to the exit MRW
+  logic                                    cbt;
+
+  // No read or write data in flight, no delay-code request pending, out of
+  // command-bus training, and every gap from the engine's commands allows any
+  // command
+  logic                                    idle;
 
   modport seq(
       output req,
       output kind,
+      output mrw,
       output point,
       output code_set,
       output code_kind,
@@ -49,12 +55,14 @@ interface lx_trn_op_if;
       input lane_pass,
       input data,
       input missing,
+      input cbt,
       input idle
   );
 
   modport op(
       input req,
       input kind,
+      input mrw,
       input point,
       input code_set,
       input code_kind,
@@ -68,6 +76,7 @@ interface lx_trn_op_if;
       output lane_pass,
       output data,
       output missing,
+      output cbt,
       output idle
   );
 endinterface

@@ -93,6 +93,14 @@ package lx_trn_pkg;
     RESULT_TAKEN   = 3'd5
   } lx_trn_result_e;
 
+  // MRW list of an OP_MRW: the MR list (which also reseeds the write FIFO
+  // data, so a run starts with it), or command-bus training entry or exit
+  typedef enum logic [1:0] {
+    MRW_LIST  = 2'd0,
+    MRW_ENTER = 2'd1,
+    MRW_EXIT  = 2'd2
+  } lx_trn_mrw_e;
+
   // MPC functions, each with its own operand register field
   typedef enum logic [1:0] {
     MPC_RDC = 2'd0,
