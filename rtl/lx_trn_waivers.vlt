@@ -12,8 +12,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_mux.sv"
 lint_off -rule UNDRIVEN -file "*rtl/lx_trn_mux.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_seq.sv"
 lint_off -rule UNDRIVEN -file "*rtl/lx_trn_seq.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_op.sv"
-lint_off -rule UNDRIVEN -file "*rtl/lx_trn_op.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_eval.sv"
 lint_off -rule UNDRIVEN -file "*rtl/lx_trn_eval.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_regs.sv"
@@ -22,3 +20,4 @@ lint_off -rule UNDRIVEN -file "*rtl/lx_trn_regs.sv"
 // With the shells empty, no interface signal is driven or read. These lines go
 // once every unit that uses the interface has its body.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lx_trn_*_if.sv"
+lint_off -rule UNDRIVEN -file "*rtl/lx_trn_*_if.sv"
