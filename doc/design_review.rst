@@ -421,4 +421,4 @@ the sign-off runs. The findings are listed below.
      - Minor
      - Every unit layout, ``make synth``, ``make gl-sim`` and ``make gl-reset`` run on one release revision
      - ``make pnr``, ``make synth``, ``make gl-sim`` and ``make gl-reset`` (figures in the README)
-     - Open. ``make synth`` and ``make gl-reset`` have run on the release candidate. The unit layouts that have not run to the end on it are listed in the README's known issues
+     - Open. ``make synth``, ``make gl-reset``, ``make gl-sim`` and the layouts of the refresh unit and the sequencer have run on the release candidate. The unit layouts that have not run to the end on it are listed in the README's known issues
