@@ -237,6 +237,7 @@ module lx_fsc
   lx_chg_step_t         chg_step;
   lx_peer_view_t        peer_view;
   lx_clock_wait_t       clock_wait;
+  logic                 chg_clock_acked;
 
   lx_fsc_chg #(
       .TIMER_W(TIMER_W)
@@ -286,6 +287,7 @@ module lx_fsc
       .peer_i          (peer_view),
       .wait_i          (clock_wait),
       .step_o          (chg_step),
+      .clock_acked_o   (chg_clock_acked),
       .idle_o          (chg_idle),
       .adm_stop_o      (seq.adm_stop),
       .pm_block_o      (chg_pm_block),
@@ -328,15 +330,16 @@ module lx_fsc
   );
 
   lx_fsc_clock u_clock (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .is_leader_i (role_i == ROLE_LEADER),
-      .step_i      (chg_step),
-      .undo_i      (hs_undo),
-      .tab_ckelck_i(seq.tab.t_ckelck),
-      .tab_ckckeh_i(seq.tab.t_ckckeh),
-      .wait_o      (clock_wait),
-      .clk_allow_o (hs_clk_allow)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .is_leader_i  (role_i == ROLE_LEADER),
+      .step_i       (chg_step),
+      .clock_acked_i(chg_clock_acked),
+      .undo_i       (hs_undo),
+      .tab_ckelck_i (seq.tab.t_ckelck),
+      .tab_ckckeh_i (seq.tab.t_ckckeh),
+      .wait_o       (clock_wait),
+      .clk_allow_o  (hs_clk_allow)
   );
 
   lx_fsc_result u_result (

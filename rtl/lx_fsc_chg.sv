@@ -66,6 +66,7 @@ module lx_fsc_chg
     input  lx_peer_view_t                peer_i,
     input  lx_clock_wait_t               wait_i,
     output lx_chg_step_t                 step_o,
+    output logic                         clock_acked_o,
 
     // Sequence control and status
     output logic               idle_o,
@@ -687,6 +688,11 @@ module lx_fsc_chg
   assign old_pmic_o = old_pmic;
   assign old_clk_o = old_clk;
 
+  // The acknowledge goes out on its own, because the clock waits answer it in
+  // the same cycle, and inside the step struct it would close a loop through
+  // the struct in simulation
+  assign clock_acked_o = clock_acked;
+
   // Steps. Park rises the cycle after the PDE reaches the PHY or later.
   always_comb begin
     step_o               = '0;
@@ -705,7 +711,6 @@ module lx_fsc_chg
     step_o.pd_entered    = pd_entered;
     step_o.park_seen     = park_seen;
     step_o.park_left     = park_left;
-    step_o.clock_acked   = clock_acked;
   end
 
   assign idle_o           = state == S_IDLE;

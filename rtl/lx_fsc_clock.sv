@@ -13,6 +13,7 @@ module lx_fsc_clock
 
     // Sequence
     input lx_chg_step_t             step_i,
+    input logic                     clock_acked_i,
     input logic                     undo_i,
     input logic         [TIM_W-1:0] tab_ckelck_i,
     input logic         [TIM_W-1:0] tab_ckckeh_i,
@@ -85,7 +86,7 @@ module lx_fsc_clock
       else if (!pde_count[WAIT_W-1]) pde_count <= pde_count + 1'b1;
       if (step_i.park_seen) park_count <= WAIT_W'(1);
       else if (!park_count[WAIT_W-1]) park_count <= park_count + 1'b1;
-      if (step_i.clock_acked) settle_timer <= settle_cycles(ckckeh);
+      if (clock_acked_i) settle_timer <= settle_cycles(ckckeh);
       else if (step_i.park_left) settle_timer <= settle_cycles(old_ckckeh);
       else if (!clock_stable) settle_timer <= settle_timer - 1'b1;
     end
@@ -100,9 +101,7 @@ module lx_fsc_clock
 
   // A go decided in the cycle of the synchronized acknowledge leaves three
   // cycles after the raw one, which covers T_CKCKEH up to 12 CK
-  assign wait_o.ready = clock_stable && !(step_i.clock_acked && (whole_cycles(
-      ckckeh
-  ) >= SETTLE_LAG));
+  assign wait_o.ready = clock_stable && !(clock_acked_i && (whole_cycles(ckckeh) >= SETTLE_LAG));
   assign clk_allow_o = own_pde_met && peer_pde_met && clock_stable;
 
 endmodule

@@ -63,7 +63,6 @@ package lx_fsc_pkg;
     logic            pd_entered;
     logic            park_seen;
     logic            park_left;
-    logic            clock_acked;
   } lx_chg_step_t;
 
   // CK to controller cycles, rounded up
