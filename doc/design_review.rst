@@ -421,4 +421,10 @@ the sign-off runs. The findings are listed below.
      - Minor
      - Every unit layout, ``make synth``, ``make gl-sim`` and ``make gl-reset`` run on one release revision
      - ``make pnr``, ``make synth``, ``make gl-sim`` and ``make gl-reset`` (figures in the README)
-     - Open. ``make synth``, ``make gl-reset``, ``make gl-sim`` and the layouts of the refresh unit and the sequencer have run on the release candidate. The unit layouts that have not run to the end on it are listed in the README's known issues
+     - Open. ``make synth``, ``make gl-reset``, ``make gl-sim`` and the layouts of the refresh unit and the sequencer have run on revision db21ed1, before RL3. The unit layouts that have not run to the end are listed in the README's known issues
+   * - RL3
+     - The change module's step struct carried the clock acknowledge into the clock waits, whose ready flag goes back into the change module. Verilator saw a loop through the two structs (UNOPTFLAT), and the coverage build of the fsc unit test issued a second PREA and repeated MRWs in four follower aborts, while the plain build passed
+     - Moderate
+     - The acknowledge leaves the change module on a port of its own. The logic is unchanged
+     - fsc unit test on the coverage build (2,013 passed, 0 failed, 5 failures before) and on the plain build, ``formal-fsc`` PASS, and the CI check of ``make coverage``
+     - Closed

@@ -614,7 +614,12 @@ those settings, for the three rows in order, were 260, 425 and 5 cycles in
 ``fw_mr_x4`` (seed 50, x4 in per-bank mode at point 0), 181, 133 and 0 in
 ``refresh_reads`` (seed 17, the same settings), 260, 156 and 0 in
 ``dvfs_corner`` (seed 34) and 147, 60 and 0 in ``dvfs_stress`` (seed 36), each
-from ``make top-<name>``.
+from ``make top-<name>``. Over the 56 cases of ``make regress`` the largest
+waits at those settings were 260 cycles (first row, ``dvfs_stress`` seed 36),
+370 cycles (second row, ``fw_mr_x4`` seed 204) and 55 cycles (third row,
+``fw_mr_x4`` seed 201), and at settings with a bound 317 cycles against 31,277
+(``dvfs_stress`` seed 36), 689 against 31,021 (``starve`` seed 132) and 108
+against 3,687 (``starve`` seed 133).
 
 6. Refresh and power states
 ===========================
