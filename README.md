@@ -155,7 +155,8 @@ Each names the make target that measured it.
 
 Version 1.0 (ID register 0x4C58_0100) is being signed off. `make synth`,
 `make gl-reset`, `make gl-sim` and the layouts of the refresh unit and the
-sequencer were run on revision db21ed1 and meet their limits. Since then one
+sequencer were run on revision db21ed1, with the figures below (the hold
+slack before placement is the listed known issue). Since then one
 RTL change has been made, in the sequencer only (code review RL3): the clock
 acknowledge leaves the change module on a port of its own, with the same logic.
 The refresh unit's files are unchanged, so its layout stands. The other runs
