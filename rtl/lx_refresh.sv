@@ -170,6 +170,7 @@ module lx_refresh
   level_t floor_cu_q;
   level_t floor_pb_q;
   level_t floor_ab_q;
+  level_t limit_low_q;
   level_t urgent_pb_q;
   level_t urgent_ab_q;
   level_t due_pb_q;
@@ -188,6 +189,7 @@ module lx_refresh
       floor_cu_q      <= '0;
       floor_pb_q      <= '0;
       floor_ab_q      <= '0;
+      limit_low_q     <= '0;
       urgent_pb_q     <= '0;
       urgent_ab_q     <= '0;
       due_pb_q        <= '0;
@@ -200,6 +202,7 @@ module lx_refresh
       floor_cu_q      <= REFAB_COST - UNIT - pullin;
       floor_pb_q      <= REFPB_COST - pullin;
       floor_ab_q      <= REFAB_COST - pullin;
+      limit_low_q     <= -pullin;
 
       urgent_pb_q     <= level_max(headroom_q, floor_pb_q);
       urgent_ab_q     <= level_max(headroom_q, floor_ab_q);
@@ -234,10 +237,15 @@ module lx_refresh
   assign paid   = refr.ref_ack;
   assign debt   = level_t'(debt_q);
 
+  // The refresh that the SRX-to-SRE rule needs can be issued at the pull-in
+  // limit, and a refresh pulled in past the limit earns no credit.
   always_comb begin
     debt_next = debt;
     if (tick) debt_next = debt_next + UNIT;
-    if (paid) debt_next = debt_next - (all_q ? REFAB_COST : REFPB_COST);
+    if (paid) begin
+      debt_next = level_max(debt_next - (all_q ? REFAB_COST : REFPB_COST),
+                            level_min(debt_next, limit_low_q));
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -347,6 +355,7 @@ module lx_refresh
   // Refresh request
   // ---------------------------------------------------------------------------
   logic use_all;
+  logic rule_refresh;
   logic floor_ok;
   logic urgent_now;
   logic due_now;
@@ -363,7 +372,8 @@ module lx_refresh
   // the urgent REFPB comes every tREFI/32, which is shorter than tRFCpb, and
   // the REFPB stream would then hold off every all-bank command of a change.
   assign use_all = seq.ref_catchup || seq.pm_block || cfg.gcfg.ref_all_bank;
-  assign floor_ok = use_all ? (debt >= floor_ab_q) : (debt >= floor_pb_q);
+  assign rule_refresh = !rule_met && (seq.ref_catchup || sr_hit_q);
+  assign floor_ok = rule_refresh || (use_all ? (debt >= floor_ab_q) : (debt >= floor_pb_q));
   assign urgent_now = use_all ? (debt >= urgent_ab_q) : (debt >= urgent_pb_q);
   assign due_now = use_all ? (debt >= due_ab_q) : (debt >= due_pb_q);
   assign catchup_need = (debt > target_q) || !rule_met;
