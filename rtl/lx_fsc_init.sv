@@ -57,9 +57,9 @@ module lx_fsc_init
     I_IDLE,
     I_RESET,
     I_RELEASE,
+    I_LOAD,
     I_PDX,
     I_WAKE,
-    I_LOAD,
     I_DESC,
     I_PRE,
     I_SW,
@@ -138,8 +138,17 @@ module lx_fsc_init
         end
       end
 
+      // The boot set is loaded ahead of PDX, so that every gap from PDX on
+      // is timed by that set and not by the reset value of the active set
       I_RELEASE: begin
-        if (timer_zero) state_d = I_PDX;
+        if (timer_zero) begin
+          state_d    = I_LOAD;
+          load_start = 1'b1;
+        end
+      end
+
+      I_LOAD: begin
+        if (load_done_i) state_d = I_PDX;
       end
 
       I_PDX: begin
@@ -151,14 +160,7 @@ module lx_fsc_init
       end
 
       I_WAKE: begin
-        if (timer_zero) begin
-          state_d    = I_LOAD;
-          load_start = 1'b1;
-        end
-      end
-
-      I_LOAD: begin
-        if (load_done_i) state_d = I_DESC;
+        if (timer_zero) state_d = I_DESC;
       end
 
       I_DESC: begin
