@@ -60,3 +60,6 @@ endif
 ifeq ($(LX_UNIT),lx_bank_flat)
   export HOLD_SLACK_MARGIN = 10
 endif
+
+# Final report of the DVFS input bound, read by the layout check
+export POST_FINAL_REPORT_TCL = $(LX_ROOT)/syn/async_report.tcl

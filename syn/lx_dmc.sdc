@@ -11,8 +11,8 @@ set_clock_uncertainty -setup 100 [get_clocks clk]
 set_clock_uncertainty -hold  25  [get_clocks clk]
 
 # Port budgets
-# The same budgets serve the top and every laid-out unit, so a path between
-# two units gets 40 % of the period for the wire between them. Every input
+# The same budgets serve the top and every laid-out unit, so each unit of a
+# path that crosses two units can use 70 % of the period. Every input
 # is driven by a flop on the same clock tree, so input delays are taken from
 # the clock at one of this block's own register clock pins, which carries
 # the tree's insertion delay at each corner. The minimum of 20 ps is below
@@ -26,9 +26,21 @@ set_output_delay -clock clk -max $port_max   [all_outputs]
 set_output_delay -clock clk -min $output_min [all_outputs]
 
 # Asynchronous handshake inputs
-# These enter two-flop synchronizers and have no phase relation to clk, so
-# they are false paths. Only the top and the sequencer unit have them.
-set async_inputs [get_ports -quiet {dvfs_req_i dvfs_point_i* pmic_ack_i pmic_nack_i clkc_ack_i clkc_nack_i}]
-if {[llength $async_inputs] > 0} {
-  set_false_path -from $async_inputs
+# These enter two-flop synchronizers and have no phase relation to clk. The
+# single-bit answers of the PMIC and the clock controller are false paths.
+# The DVFS point is taken a cycle after its synchronized request, so each bit
+# of the request and the point must reach its synchronizer within one period
+# of the others. Their delay from the port is bounded to half a period,
+# without clock latency, and hold is not checked. Only the top and the
+# sequencer unit have these ports.
+set async_max     [expr 0.5 * $clock_period]
+set dvfs_inputs   [get_ports -quiet {dvfs_req_i dvfs_point_i*}]
+set answer_inputs [get_ports -quiet {pmic_ack_i pmic_nack_i clkc_ack_i clkc_nack_i}]
+if {[llength $dvfs_inputs] > 0} {
+  set_input_delay -clock clk 0 $dvfs_inputs
+  set_max_delay -ignore_clock_latency $async_max -from $dvfs_inputs
+  set_false_path -hold -from $dvfs_inputs
+}
+if {[llength $answer_inputs] > 0} {
+  set_false_path -from $answer_inputs
 }

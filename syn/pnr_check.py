@@ -70,6 +70,30 @@ def check_unit(work, unit):
         if "Corner: %s" % corner not in text:
             errors.append("finish report has no path at corner %s" % corner)
 
+    # The DVFS request and point inputs carry a delay bound of their own,
+    # reported per corner after the finish report. A unit without them says
+    # none.
+    report_log = logs / "6_report.log"
+    lines = re.findall(r"^dvfs_inputs (.*)$", report_log.read_text(), re.M) \
+        if report_log.is_file() else []
+    if not lines:
+        errors.append("no DVFS input report in %s" % report_log.name)
+    elif lines != ["none"]:
+        slacks = {}
+        for line in lines:
+            match = re.match(r"(WC|BC)\s+(-?[\d.]+) ps$", line.strip())
+            if not match:
+                errors.append("DVFS input report not understood: %s" % line.strip())
+                continue
+            slacks[match.group(1)] = float(match.group(2))
+        for corner in ("WC", "BC"):
+            if corner not in slacks:
+                errors.append("no DVFS input slack at corner %s" % corner)
+        if slacks:
+            figures["dvfs_ps"] = min(slacks.values())
+            if figures["dvfs_ps"] < 0:
+                errors.append("DVFS input bound missed: %g ps" % figures["dvfs_ps"])
+
     # Run time and peak memory over every step
     elapsed = 0.0
     peak_kb = 0
@@ -90,13 +114,15 @@ def check_unit(work, unit):
 def main():
     work = Path(sys.argv[1])
     failed = False
-    print("%-18s %8s %6s %9s %9s %10s %5s %8s %8s %7s" % (
-        "unit", "cells", "macros", "setup_ps", "hold_ps", "wire_um", "drc", "nets", "run_min", "peak_gb"))
+    print("%-22s %8s %6s %9s %9s %9s %10s %5s %8s %8s %7s" % (
+        "unit", "cells", "macros", "setup_ps", "hold_ps", "dvfs_ps", "wire_um", "drc", "nets",
+        "run_min", "peak_gb"))
     for unit in sys.argv[2:]:
         figures, errors = check_unit(work, unit)
         row = [figures.get(name) for name in
-               ("cells", "macros", "setup_ps", "hold_ps", "wire_um", "drc", "nets", "run_min", "peak_gb")]
-        print("%-18s %8s %6s %9s %9s %10s %5s %8s %8s %7s" % tuple(
+               ("cells", "macros", "setup_ps", "hold_ps", "dvfs_ps", "wire_um", "drc", "nets",
+                "run_min", "peak_gb")]
+        print("%-22s %8s %6s %9s %9s %9s %10s %5s %8s %8s %7s" % tuple(
             [unit] + ["-" if v is None else "%.1f" % v if isinstance(v, float) and v % 1 else "%d" % v for v in row]))
         for error in errors:
             print("  FAIL %s: %s" % (unit, error))

@@ -28,3 +28,4 @@ puts [format "setup %-8s %10.1f ps" WC [sta::worst_slack -max -corner WC]]
 puts [format "hold  %-8s %10.1f ps" BC [sta::worst_slack -min -corner BC]]
 puts [format "cells %-8s %10d" all [llength [$block getInsts]]]
 puts [format "macros %-7s %10d" all $macros]
+source $::env(LX_ROOT)/syn/async_report.tcl

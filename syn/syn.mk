@@ -16,7 +16,7 @@ flow-home:
 synth: flow-home
 	$(ORFS_MAKE) WORK_HOME=$(SYN_WORK) synth
 	$(ORFS_MAKE) WORK_HOME=$(SYN_WORK) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
-	@grep -E "^(setup|hold|cells|macros) " $(SYN_WORK)/logs/asap7/$(or $(LX_UNIT),lx_dmc)/base/sta.log
+	@grep -E "^(setup|hold|cells|macros|dvfs_inputs) " $(SYN_WORK)/logs/asap7/$(or $(LX_UNIT),lx_dmc)/base/sta.log
 
 # Every unit in PNR_UNITS is laid out from the same config and SDC, then
 # the figures of all of them are checked together.
