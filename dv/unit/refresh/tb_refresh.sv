@@ -602,15 +602,18 @@ module tb_refresh;
         next_debt++;
       end else timer <= timer + 1;
 
-      // Payment and round coverage
+      // Payment and round coverage. A refresh pulled in past the limit earns
+      // no credit, so the debt stops at minus PULLIN.
       if (refr.ref_ack) begin
+        int paid_debt;
+        paid_debt = next_debt - (refr.ref_all ? 8 : 1);
+        if (paid_debt < -pullin) paid_debt = (next_debt < -pullin) ? next_debt : -pullin;
+        next_debt = paid_debt;
         if (refr.ref_all) begin
-          next_debt -= 8;
           count_ab++;
           refab_since_srx <= 1'b1;
           round_banks     <= '0;
         end else begin
-          next_debt -= 1;
           count_pb++;
           banks_since_srx[refr.ref_bank] <= 1'b1;
           `FAIL_IF(round_banks[refr.ref_bank], $sformatf(
