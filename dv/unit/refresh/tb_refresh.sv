@@ -14,6 +14,10 @@ module tb_refresh;
   localparam int CATCHUP_LIMIT = 20000;
   localparam int PULLIN_SETTLE_MAX = 10000;
   localparam int LEADS[4] = '{-1, 0, 1, 3};
+  localparam int SLOW_TARGET = 8000;
+  localparam int RULE_IDLE = 16;
+  localparam int RULE_GAP = 2;
+  localparam int RULE_ENTRY_GAP = 3;
 
   logic clk;
   logic rst_n;
@@ -80,6 +84,7 @@ module tb_refresh;
   int unsigned rfc_cycles;
   int unsigned interval;
   int          margin;
+  bit          slow_interval;
 
   function automatic int unsigned ck(input int unsigned ps);
     return (ps + tck_ps - 1) / tck_ps;
@@ -128,7 +133,7 @@ module tb_refresh;
 
     // The interval is that of a 3.9 us tREFI at x4 or up to twice as long,
     // whatever the code, so that the debt moves quickly in a short run
-    target               = $urandom_range(2 * (48 >> point), 48 >> point);
+    target               = slow_interval ? SLOW_TARGET : $urandom_range(96 >> point, 48 >> point);
     t_refi               = (target << ((rate >= 4) ? 5 : rate + 1)) + $urandom_range(3);
     cfg.timing.t_refi    = REFI_W'(t_refi);
     interval             = model_interval(t_refi, rate);
@@ -723,8 +728,7 @@ module tb_refresh;
           entry_wait <= entry_wait + 1;
         else entry_wait <= 0;
         `FAIL_IF(entry_wait > 4, $sformatf("no idle entry after %0d idle cycles", idle_count))
-        if (seq.ref_enable && sr_due && rule_open && pwr == PWR_PD && owned
-            && debt_seen >= (all_bank ? 8 : 1) - pullin && !refr.wake_req)
+        if (seq.ref_enable && sr_due && rule_open && pwr == PWR_PD && owned && !refr.wake_req)
           rule_wait <= rule_wait + 1;
         else rule_wait <= 0;
         if (seq.ref_enable && sr_due && rule_open && pwr == PWR_PD && owned) count_rule_checks++;
@@ -750,7 +754,7 @@ module tb_refresh;
 
       // Catch-up keeps a REFAB requested until it is done
       if (sequence_state == SQ_CHG_CATCHUP && !seq.ref_catchup_done && !refr.ref_req
-          && debt >= 8 - pullin)
+          && (debt >= 8 - pullin || (!refab_since_srx && banks_since_srx != 8'hff)))
         catchup_idle <= catchup_idle + 1;
       else catchup_idle <= 0;
       `FAIL_IF(catchup_idle > 3, "catch-up not refreshing")
@@ -904,6 +908,210 @@ module tb_refresh;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Rule refresh at the pull-in limit
+  // ---------------------------------------------------------------------------
+  // Idle pull-in runs in per-bank mode, where it stops exactly at minus
+  // PULLIN, and the interval is far longer than a case, so no tick moves the
+  // debt. Self-refresh then carries the limit across an exit.
+  int unsigned count_rule_cases;
+
+  task automatic enter_sr_at_limit(input bit all, input int unsigned pd, output bit ready);
+    int unsigned n;
+
+    repeat (2) @(negedge clk);
+    slow_interval = 1'b1;
+    pick_config(0);
+    slow_interval = 1'b0;
+    directed      = 1'b1;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Pull-in to the limit
+    n = 0;
+    @(negedge clk);
+    while (n < SLOW_TARGET / 2 && !(debt == -pullin && !refr.ref_req)) begin
+      @(negedge clk);
+      n++;
+    end
+    ready = (debt == -pullin) && !refr.ref_req;
+    `FAIL_IF(!ready, $sformatf("debt %0d short of the pull-in limit %0d", debt, pullin))
+
+    // Self-refresh, with the rule met from reset
+    all_bank              = all;
+    cfg.gcfg.ref_all_bank = all;
+    sr_idle               = RULE_IDLE;
+    cfg.gcfg.sr_idle      = 24'(RULE_IDLE);
+    sr_enable             = 1'b1;
+    cfg.gcfg.sr_enable    = 1'b1;
+    n                     = 0;
+    while (n < 200 && !in_sr) begin
+      @(negedge clk);
+      n++;
+    end
+    `FAIL_IF(!in_sr, "no self-refresh entry at the pull-in limit")
+    ready            = ready && in_sr;
+
+    // Power-down for the entry after the exit
+    pd_idle          = pd;
+    cfg.gcfg.pd_idle = 16'(pd);
+  endtask
+
+  task automatic end_rule_case();
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    directed  = 1'b0;
+    sr_enable = 1'b0;
+    pd_idle   = 0;
+    count_rule_cases++;
+  endtask
+
+  // The change wakes the unit from its self-refresh, and the catch-up then
+  // finds the debt at the limit with no refresh since the exit
+  task automatic rule_catchup();
+    bit          ready;
+    int unsigned n;
+    int          request_at;
+    int          ack_at;
+    int          done_at;
+    int unsigned refab;
+    bit          moved;
+
+    enter_sr_at_limit(1'b0, 0, ready);
+    start_change = 1'b1;
+    @(negedge clk);
+    start_change = 1'b0;
+
+    n            = 0;
+    while (n < 200 && !seq.ref_catchup) begin
+      @(negedge clk);
+      n++;
+    end
+    `FAIL_IF(!ready || !seq.ref_catchup || in_sr || refab_since_srx || banks_since_srx != '0,
+             "catch-up did not start after an exit at the pull-in limit")
+
+    // REFAB at once, then done
+    n          = 0;
+    request_at = -1;
+    ack_at     = -1;
+    done_at    = -1;
+    refab      = 0;
+    moved      = 1'b0;
+    while (n < 1000 && done_at < 0) begin
+      if (refr.ref_req && refr.ref_all && request_at < 0) request_at = n;
+      if (refr.ref_ack && refr.ref_all) begin
+        refab++;
+        ack_at = n;
+      end
+      if (seq.ref_catchup_done) done_at = n;
+      if (debt != -pullin) moved = 1'b1;
+      @(negedge clk);
+      n++;
+    end
+    $display(
+        "rule catch-up at debt %0d: REFAB requested after %0d, acked after %0d, done after %0d",
+        -pullin, request_at, ack_at, done_at);
+    `FAIL_IF(request_at < 0 || request_at > RULE_GAP,
+             $sformatf("catch-up REFAB at the pull-in limit requested after %0d cycles",
+                       request_at))
+    `FAIL_IF(done_at < 0 || ack_at < 0 || done_at > ack_at + 1,
+             $sformatf("catch-up done after %0d cycles, its REFAB acked after %0d", done_at,
+                       ack_at))
+    `FAIL_IF(refab != 1, $sformatf("%0d REFAB in a catch-up at the pull-in limit", refab))
+    `FAIL_IF(moved, "debt left the pull-in limit in the catch-up")
+    end_rule_case();
+  endtask
+
+  // A firmware command wakes the unit, and once idle again the unit must
+  // refresh every bank and enter self-refresh, with the debt held at the limit
+  task automatic rule_entry(input bit all, input int unsigned pd);
+    bit                ready;
+    int unsigned       n;
+    int unsigned       limit;
+    int unsigned       refreshes;
+    int unsigned       gap;
+    int unsigned       worst_gap;
+    int                last_ack_at;
+    int unsigned       count;
+    bit          [7:0] banks;
+    bit                wrong;
+    bit                moved;
+    string             label;
+    string             outcome;
+
+    label = all ? "all-bank" : "per-bank";
+    label = (pd != 0) ? {label, " rule entry from power-down"} : {label, " rule entry"};
+    enter_sr_at_limit(all, pd, ready);
+    start_command = 1'b1;
+    @(negedge clk);
+    start_command = 1'b0;
+
+    n             = 0;
+    while (n < 200 && !(idle && pwr == PWR_ACTIVE)) begin
+      @(negedge clk);
+      n++;
+    end
+    `FAIL_IF(!ready || !idle || pwr != PWR_ACTIVE || refab_since_srx || banks_since_srx != '0,
+             $sformatf("%s: no exit at the pull-in limit", label))
+
+    // Each refresh follows the one before as soon as the bank side allows.
+    // Eight REFPB cover every bank here because every pick in this case takes
+    // the lowest idle closed bank, so the round is aligned with the exit.
+    refreshes = all ? 1 : 8;
+    limit = RULE_IDLE + RULE_GAP + RULE_ENTRY_GAP
+        + refreshes * (EAGER_DELAY + (all ? rfc_cycles : pbr_cycles) + 4)
+        + ((pd != 0) ? WAKE_LIMIT + 4 : 0);
+    n = 0;
+    gap = 0;
+    worst_gap = 0;
+    last_ack_at = -1;
+    count = 0;
+    banks = '0;
+    wrong = 1'b0;
+    moved = 1'b0;
+    while (n < limit && !refr.sr_req) begin
+      if (refr.ref_ack) begin
+        count++;
+        last_ack_at = n;
+        if (refr.ref_all != all) wrong = 1'b1;
+        if (!refr.ref_all) begin
+          if (banks[refr.ref_bank]) wrong = 1'b1;
+          banks[refr.ref_bank] = 1'b1;
+        end
+      end
+      if (debt != -pullin) moved = 1'b1;
+      if (idle_count > sr_idle && !refab_since_srx && banks_since_srx != 8'hff && !refr.ref_req
+          && !refr.pd_req)
+        gap++;
+      else gap = 0;
+      if (gap > worst_gap) worst_gap = gap;
+      @(negedge clk);
+      n++;
+    end
+    outcome = "requested";
+    if (!refr.sr_req) outcome = "not requested";
+    $display("%s at debt %0d: %0d refreshes, longest wait %0d, SRE %s after %0d cycles", label,
+             -pullin, count, worst_gap, outcome, n);
+    `FAIL_IF(worst_gap > RULE_GAP, $sformatf("%s: %0d cycles with no refresh requested", label,
+                                             worst_gap))
+    `FAIL_IF(!refr.sr_req, $sformatf("%s: no SRE request within %0d cycles", label, limit))
+    `FAIL_IF(refr.sr_req && n > last_ack_at + RULE_ENTRY_GAP,
+             $sformatf("%s: SRE requested %0d cycles after the last refresh", label,
+                       n - last_ack_at))
+    `FAIL_IF(wrong || count != refreshes || (!all && banks != 8'hff),
+             $sformatf("%s: %0d refreshes to banks %b, expected %0d", label, count, banks,
+                       refreshes))
+    `FAIL_IF(moved, $sformatf("%s: debt left the pull-in limit", label))
+
+    n = 0;
+    while (n < 20 && !in_sr) begin
+      @(negedge clk);
+      n++;
+    end
+    `FAIL_IF(!in_sr, $sformatf("%s: self-refresh not entered", label))
+    end_rule_case();
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
   initial begin
@@ -932,7 +1140,9 @@ module tb_refresh;
     count_withdrawn    = 0;
     count_blocked_acks = 0;
     count_directed     = 0;
+    count_rule_cases   = 0;
     directed           = 1'b0;
+    slow_interval      = 1'b0;
     hold_pullin        = 1'b0;
     start_change       = 1'b0;
     start_command      = 1'b0;
@@ -966,6 +1176,13 @@ module tb_refresh;
     pullin_before_block(0, 1'b0);
     $display("pull-in raised just before a block: %0d cases", count_directed);
     `FAIL_IF(count_directed != $size(LEADS) + 2, "a pull-in case before a block did not run")
+
+    rule_catchup();
+    rule_entry(1'b1, 0);
+    rule_entry(1'b0, 0);
+    rule_entry(1'b1, 4);
+    rule_entry(1'b0, 4);
+    `FAIL_IF(count_rule_cases != 5, "a rule refresh case did not run")
 
     $display("REFPB %0d, REFAB %0d, rounds %0d, urgent %0d, pull-in checks %0d", count_pb,
              count_ab, count_rounds, count_urgent, count_pullin);
