@@ -212,6 +212,15 @@ module lx_refresh_chk
       && (debt_level <= limit_high - level_t'(CATCHUP_GAP)))
   else $error("catch-up done with debt %0d or no refresh since exit", debt);
 
+  // The refresh that the SRX-to-SRE rule needs is raised whatever the debt.
+  // A request withdrawn as the sequencer blocks costs one cycle to drop and
+  // one to raise again as REFAB, so two cycles are allowed.
+  a_rule_refresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_enable && ref_catchup && !rule_met && !in_sr |-> ##[0:2] (ref_req || !ref_catchup
+      || !ref_enable))
+  else $error("catch-up with no refresh since exit waits at debt %0d", debt);
+
 endmodule
 
 bind lx_refresh lx_refresh_chk u_lx_refresh_chk (
