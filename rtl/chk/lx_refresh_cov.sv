@@ -16,6 +16,9 @@ module lx_refresh_cov
     input logic                      ref_enable,
     input logic                      ref_req,
     input logic                      ref_urgent,
+    input logic                      ref_ack,
+    input logic                      rule_refresh,
+    input logic                      catchup,
 
     input logic in_pd,
     input logic in_sr,
@@ -71,6 +74,19 @@ module lx_refresh_cov
   cover property (@(posedge clk) disable iff (!rst_n) pulled_in && rate >= RATE_FOUR);
 
   // ---------------------------------------------------------------------------
+  // Rule refresh at the pull-in limit
+  // ---------------------------------------------------------------------------
+  logic rule_at_limit;
+
+  assign rule_at_limit = ref_ack && rule_refresh && debt == -pullin;
+
+  c_rule_catchup_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) rule_at_limit && catchup);
+
+  c_rule_entry_at_limit :
+  cover property (@(posedge clk) disable iff (!rst_n) rule_at_limit && !catchup);
+
+  // ---------------------------------------------------------------------------
   // Idle power-down and self-refresh
   // ---------------------------------------------------------------------------
   logic waiting;
@@ -115,21 +131,24 @@ endmodule
 bind lx_refresh lx_refresh_cov #(
     .LEVEL_W(LEVEL_W)
 ) u_cov (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .rate      (cfg.gcfg.ref_rate),
-    .debt      (debt),
-    .pullin    (pullin),
-    .ref_enable(seq.ref_enable),
-    .ref_req   (refr.ref_req),
-    .ref_urgent(refr.ref_urgent),
-    .in_pd     (in_pd),
-    .in_sr     (in_sr),
-    .owned     (owned_q),
-    .owned_next(owned_next),
-    .wake      (wake_q),
-    .race      (race_q),
-    .idle_now  (idle_now),
-    .pm_wake   (seq.pm_wake),
-    .due_now   (due_now)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rate        (cfg.gcfg.ref_rate),
+    .debt        (debt),
+    .pullin      (pullin),
+    .ref_enable  (seq.ref_enable),
+    .ref_req     (refr.ref_req),
+    .ref_urgent  (refr.ref_urgent),
+    .ref_ack     (refr.ref_ack),
+    .rule_refresh(rule_refresh),
+    .catchup     (seq.ref_catchup),
+    .in_pd       (in_pd),
+    .in_sr       (in_sr),
+    .owned       (owned_q),
+    .owned_next  (owned_next),
+    .wake        (wake_q),
+    .race        (race_q),
+    .idle_now    (idle_now),
+    .pm_wake     (seq.pm_wake),
+    .due_now     (due_now)
 );
