@@ -360,11 +360,14 @@ pays eight. While initialized and not in self-refresh, one unit is added every
 tREFI / 8 cycles, scaled by the rate multiplier of ``REFCTL.RATE``, so the
 interval is tREFI >> (3 + log2 of the multiplier) cycles, with tREFI in cycles
 from the active table. The debt never exceeds ``REFCTL.POSTPONE`` units and
-never falls below minus ``REFCTL.PULLIN`` units. Refresh turns urgent below
-the postpone limit, at the level given in section 6.1. POSTPONE plus PULLIN
-must be at least 24 units and POSTPONE at least 16. The interval timer restarts at
-self-refresh exit and at the load step of a change, and the partial interval is
-dropped at self-refresh entry. The debt is carried unchanged across
+never falls below minus ``REFCTL.PULLIN`` units. Each refresh issued sets the
+debt to max(debt - cost, min(debt, -PULLIN)), so it pays its cost but earns no
+credit below the pull-in limit. Refresh turns urgent below the postpone limit,
+at the level given in section 6.1. POSTPONE plus PULLIN must be at least 24
+units and POSTPONE at least 16. After INIT START a REFCTL write must not lower
+POSTPONE or PULLIN, while RATE can be changed at any time. The interval timer
+restarts at the SRX command and at the load step of a change, and the partial
+interval is dropped at self-refresh entry. The debt is carried unchanged across
 self-refresh and across a change. The debt counting starts at zero when
 initialization finishes.
 
@@ -656,9 +659,14 @@ unit per-bank, 8 all-bank) and M is the urgency margin defined after the table.
                                                work, all-bank while the queue is empty
    Due      max(POSTPONE - M - 1, R - PULLIN)  In power-down and once an idle entry is due
    Urgent   max(POSTPONE - M, R - PULLIN)      Always, ahead of every other command
+   Rule     Any                                In the catch-up of a change and once an idle
+                                               self-refresh entry is due, until the rule of
+                                               section 4.2 is met
    =======  =================================  ==================================================
 
 A refresh already raised turns urgent when the debt reaches the urgent level.
+It is issued even if the channel stops being idle, except as section 6 states
+for a change or a firmware MR command.
 The margin M covers the longest command sequence that can stand before an
 urgent refresh, so that the debt never passes POSTPONE. S is the sum in CK of
 max(tRFCab, tRFCpb, tPBR2PBR), tRAS, tRPab, WL, tWR, tCKE, tXP, tXSR, tFC,
@@ -681,9 +689,8 @@ After ``PDCTL.PD_IDLE`` idle cycles (0 disables) the channel enters power-down
 self-refresh (SRE), leaving power-down first. Both entries go through the slot
 arbiter at the lowest priority. Once an entry is due, pull-in stops, so PDE
 follows the idle time by a few cycles and at most one refresh in progress.
-Before SRE the controller issues the refreshes that the rule of section 4.2
-requires, as far as the pull-in limit allows, so SRE after a self-refresh exit
-can wait for the debt to rise.
+Before SRE the controller issues the refresh that the rule of section 4.2
+requires, without waiting for the debt to rise.
 
 The entry requests follow idleness by one cycle, so a PDE or SRE can still be
 issued as an AXI address arrives. The channel is then woken at once. The events that end an idle state are listed below.
@@ -910,11 +917,13 @@ instance then runs these steps.
 2. Drain. The queue empties, every read returns and all write data has left for
    the PHY. From the start of the change to its end only urgent refresh is
    issued, apart from the catch-up of step 3.
-3. Precharge all, then REFAB until the debt is at most POSTPONE - 8.
+3. Precharge all, then REFAB until the debt is at most
+   max(POSTPONE - max(8, M + 1), 7 - PULLIN), where M is the urgency margin of
+   section 6.1, and at least once where the rule of section 4.2 requires a
+   refresh before the SRE of step 5.
 4. Pre-stage: the descriptor register with the write select on the inactive
    set, then the target's pre-stage list into the inactive set.
-5. SRE (after a refresh if section 4.2 requires one), then PDE. A follower
-   reports parked.
+5. SRE, then PDE. A follower reports parked.
 6. The leader, once both are parked, raises the voltage and then changes the
    clock for a speed-up, or changes the clock and then lowers the voltage for a
    slow-down. A change to the current point skips both. It then sends go or
