@@ -806,7 +806,7 @@ The global registers are listed below.
    0x020   PDCTL              RW    [15:0] PD_IDLE cycles (reset 0, disabled)
    0x024   SRCTL              RW    [23:0] SR_IDLE cycles, [31] SR_EN
    0x028   INIT_T1            RW    [15:0] reset low time, cycles
-   0x02C   INIT_T3            RW    [15:0] reset release to PDX, cycles
+   0x02C   INIT_T3            RW    [15:0] reset release to the boot set load, cycles
    0x030   INIT_T5            RW    [15:0] PDX to first MRW, cycles
    0x034   SPDESC             RW    [7:0] MR address, [10:8] write-select bit,
                                     [14:12] operating-select bit (reset 13, 6, 7)
@@ -898,12 +898,14 @@ bits replaced as listed below.
 
 Firmware writes the tables and the global registers, then INIT with START set
 and the boot point. The controller holds ``phy_dram_reset_n`` low for INIT_T1
-cycles, releases it, waits INIT_T3 cycles, issues PDX, waits INIT_T5 cycles,
-loads the boot point's timing set and delay codes, and writes with set point 0:
-the descriptor register with both selects 0, the boot point's pre-stage list,
-its switch list, and the descriptor register again. It then sets INIT_DONE and
-opens the AXI ports and refresh. START while initialized or initializing is
-ignored. Initialization does not talk to the PMIC or the clock controller.
+cycles, releases it, waits INIT_T3 cycles and loads the boot point's timing set
+and delay codes. It then issues PDX, waits INIT_T5 cycles and writes with set
+point 0: the descriptor register with both selects 0, the boot point's
+pre-stage list, its switch list, and the descriptor register again. Every gap
+from the PDX on is timed with the boot set. INIT_DONE is set, and the AXI ports
+and refresh open, one cycle before that last write reaches the PHY port. START
+while initialized or initializing is ignored. Initialization does not talk to
+the PMIC or the clock controller.
 
 9.2 Change sequence
 -------------------
