@@ -171,8 +171,9 @@ lane (0 is DQ[7:0]).
 
 INCR, WRAP and FIXED bursts of every AXI4 length and every size up to 16 bytes
 are supported. Narrow transfers use the byte lanes the AXI rules give. Each
-burst is cut into aligned 64-byte blocks. FIXED bursts are cut beat by beat.
-The DRAM access made for a block is called a chunk.
+burst is cut into aligned 64-byte blocks. FIXED bursts are cut beat by beat,
+and their beats are queued in beat order. The DRAM access made for a block is
+called a chunk.
 
 * Read: if the burst's bytes in the block touch both 32-byte halves, the chunk
   is a BL32 read of the block. Otherwise it is a BL16 read of the touched half.
@@ -772,8 +773,9 @@ address from 0x800 up), or a write of a table that is the target of a change in
 progress, completes with PSLVERR and has no effect. A write of a read-only
 register is ignored without an error. PSTRB is honoured per byte. Reserved bits
 read as zero. Table n is at 0x400 + 0x100 x n. A list count above its maximum
-is taken as the maximum. The timeouts TO_DRAIN, TO_HS and TO_PEER and the
-initialization times reset to zero, and a timeout of zero never expires.
+is taken as the maximum and reads back as written. The timeouts TO_DRAIN, TO_HS
+and TO_PEER and the initialization times reset to zero, and a timeout of zero
+never expires.
 
 8.2 Global registers
 --------------------
@@ -824,11 +826,12 @@ The global registers are listed below.
                                     [7:4] last cause
    0x058   IRQ_STATUS         W1C   Sticky status bits (table below)
    0x05C   IRQ_EVENT_MASK     RW    Enable of event bits [7:0]
-   0x060   IRQ_ERROR_MASK     RW    Enable of error bits [31:8]
+   0x060   IRQ_ERROR_MASK     RW    Enable of error bits [31:8], every bit writable
    0x064   CNT_CHANGE         RO    Completed changes
    0x068   CNT_ABORT          RO    Aborted changes
    0x06C   CNT_REFRESH        RO    Refresh commands issued
-   0x070   CNT_RDERR          RO    Missing and unexpected read bursts
+   0x070   CNT_RDERR          RO    Missing read bursts, and cycles with unexpected
+                                    read data
    ======  =================  ====  ====================================================
 
 The sticky status bits are listed below. ``irq_event_o`` is the OR of the
@@ -844,7 +847,8 @@ event bits [7:0] with their masks, and ``irq_error_o`` that of the error bits
    1    MR_DONE          A firmware MR command finished
    2    CHG_DONE         A change finished
    3    CHG_ABORT        A change was aborted
-   8    DECERR           An AXI burst got DECERR
+   8    DECERR           A port started a burst that gets DECERR, before its
+                         response
    9    RD_MISSING       Read data was missing
    10   RD_UNEXPECTED    Read data arrived with no read outstanding
    11   APB_ERR          An APB transfer got PSLVERR
@@ -867,7 +871,10 @@ progress to finish and wakes the channel from power-down or self-refresh. The
 controller precharges every bank before it. When the command has been issued
 (MRW) or its data has returned (MRR, into MRRDATA), MR_BUSY clears and MR_DONE
 is set. A GO while busy is ignored. A write of DLYCMD with GO set reads or
-writes one PHY delay code. Its result is in DLYDATA when busy clears.
+writes one PHY delay code. Its result is in DLYDATA when busy clears. A
+DLYCMD access and a load of the delay codes are served one at a time. The load
+waits for an access in flight and goes ahead of a waiting one, so a code that
+DLYCMD writes before the load has finished can be overwritten by it.
 
 8.4 Set-point descriptor
 ------------------------
@@ -914,8 +921,13 @@ A request names a target point. A standalone or leader instance takes it from
 ``dvfs_req_i`` after any firmware MR command in progress has finished. Each
 instance then runs these steps.
 
-1. Stop admission. AWREADY and ARREADY drop. Accepted AWs still take their
-   data. A channel in power-down or self-refresh leaves it.
+1. Stop admission. AWREADY and ARREADY are low from cycle r + 4, where r is
+   the first cycle with ``dvfs_req_i`` high (r + 5 when its synchronizer
+   resolves a cycle late). On a follower that has resumed from its last change
+   they are low from cycle q + 1, where q is the first cycle with ``peer_req``
+   high. A firmware MR command in progress delays this until it has finished.
+   Accepted AWs still take their data. A channel in power-down or self-refresh
+   leaves it.
 2. Drain. The queue empties, every read returns and all write data has left for
    the PHY. From the start of the change to its end only urgent refresh is
    issued, apart from the catch-up of step 3.
@@ -929,7 +941,9 @@ instance then runs these steps.
 6. The leader, once both are parked, raises the voltage and then changes the
    clock for a speed-up, or changes the clock and then lowers the voltage for a
    slow-down. A change to the current point skips both. It then sends go or
-   abort.
+   abort. The first PMIC request can rise in the cycle in which the PDE of
+   step 5 is presented on a standalone instance, and in the cycle after it on
+   a leader.
 7. After go: load the target's timing set, start writing its delay codes
    (section 4.6) and restart the refresh interval with the debt carried. PDX
    then waits tCKE and SRX tSR of the new set from the load, besides their
@@ -962,16 +976,18 @@ A target whose tCK is smaller than the current point's is a speed-up, and
 every other target is handled as a slow-down. The old point's tCK, PMIC code and
 clock select are taken at the start of the change and used for any undo.
 
-Go is the commit point. After go no handshake is undone. The leader waits for
-the follower's park for at most TO_PEER cycles from its own PDE, and for the
-follower's done for at most TO_PEER cycles from the cycle in which it raises
-go on ``peer_cmd_o``. A done seen in the cycle in which the timeout expires is
-in time. If the wait for done expires first, the leader completes the change
-as done with cause 0, sets CHG_DONE and DONE_LATE, counts it in CNT_CHANGE,
-and ignores a done that arrives later. DONE_LATE is an error bit, so it raises
-``irq_error_o`` when IRQ_ERROR_MASK enables it. After an abort the leader waits
-up to TO_PEER for the follower's done and then finishes. A TO_PEER of zero
-never expires, so the leader then waits without limit.
+Go is the commit point. After go no handshake is undone. The leader looks for
+park only from its own PDE on, and a park that has fallen by then is not seen.
+It waits for the follower's park for at most TO_PEER cycles from its own PDE,
+and for the follower's done for at most TO_PEER cycles from the cycle in which
+it raises go on ``peer_cmd_o``. A park or done seen in the cycle in which its
+wait expires is in time. If the wait for done expires first, the leader
+completes the change as done with cause 0, sets CHG_DONE and DONE_LATE, counts
+it in CNT_CHANGE, and ignores a done that arrives later. DONE_LATE is an error
+bit, so it raises ``irq_error_o`` when IRQ_ERROR_MASK enables it. After an
+abort the leader waits up to TO_PEER cycles, counted from its own resumption,
+for the follower's done and then finishes. A TO_PEER of zero never expires, so
+the leader then waits without limit.
 
 Both roles reset the tag to 0, and the leader toggles it when it raises
 ``peer_req`` for a change. A follower that is initialized and not fatal starts
@@ -985,8 +1001,8 @@ has seen go, it aborts with cause 9 on abort, on a tag change or when
 ``peer_req`` falls. After go it ignores all three until it has resumed. Its
 own drain timeout aborts it with cause 5 and reports the cause to the leader by
 never parking. An abort that reaches a follower before it parks is taken once
-the sequence command in progress has been issued. A pending SRE is withdrawn
-instead, because it may wait on the drain flags.
+the sequence command in progress, and at most one more, have been issued. A
+pending SRE is withdrawn instead, because it may wait on the drain flags.
 
 9.3 Aborts
 ----------
@@ -1000,6 +1016,8 @@ at the old point, no switch list is written, and the request is acknowledged
 with result aborted and the cause. The descriptor register is rewritten only
 after pre-staging has begun. A change aborted after its pre-stage descriptor
 write writes the descriptor register again with both selects on the active set.
+Admission resumes, and a standalone instance acknowledges the request, one
+cycle before that write-back reaches the PHY port.
 A change aborted earlier (in the drain, the precharge or the refresh catch-up)
 writes no mode register and resumes admission at once, with its queue still
 holding any work it had not drained.
