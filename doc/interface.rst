@@ -191,7 +191,8 @@ register.
 
 Each port has a write buffer of 16 blocks. AW is accepted when the port has
 admission (initialized and no change in progress) and its skid buffer has
-room. WREADY is asserted only for data of an accepted AW, in AW order. B is
+room. WREADY is asserted only for data of an accepted AW, in AW order, and
+can be asserted from the cycle in which that AW is accepted. B is
 returned in AW order once every beat of the burst has been received and every
 command it makes (possibly none) has entered the scheduler queue. BRESP is
 OKAY, or DECERR for a burst with any byte beyond the capacity, which makes no
