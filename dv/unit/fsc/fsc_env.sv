@@ -105,6 +105,66 @@ module fsc_env
   end
 
   // ---------------------------------------------------------------------------
+  // Initialization order
+  // ---------------------------------------------------------------------------
+  // Cycles of the last initialization's steps, -1 until seen
+  longint init_load_req;
+  longint init_load_done;
+  longint init_pdx_shown;
+  longint init_pdx_taken;
+  longint init_mrw_shown;
+  int     init_wake;
+  bit     init_pdx_boot_set;
+  logic   init_busy_q;
+
+  always @(posedge clk) begin
+    init_busy_q <= rst_n && seq.init_busy;
+    if (!rst_n || (seq.init_busy && !init_busy_q)) begin
+      init_load_req     <= -1;
+      init_load_done    <= -1;
+      init_pdx_shown    <= -1;
+      init_pdx_taken    <= -1;
+      init_mrw_shown    <= -1;
+      init_wake         <= 0;
+      init_pdx_boot_set <= 1'b0;
+    end else if (seq.init_busy) begin
+      if (seq.load_req && init_load_req < 0) init_load_req <= cycle;
+      if (load_done && init_load_req >= 0 && init_load_done < 0) init_load_done <= cycle;
+      if (seq.cmd_req && seq.cmd == CMD_PDX && init_pdx_shown < 0) init_pdx_shown <= cycle;
+      if (seq.cmd_req && seq.cmd_ack && seq.cmd == CMD_PDX && init_pdx_taken < 0) begin
+        init_pdx_taken    <= cycle;
+        init_wake         <= int'(gcfg.init_t5);
+        init_pdx_boot_set <= active == tables[seq.load_point].timing;
+      end
+      if (seq.cmd_req && seq.cmd == CMD_MRW && init_mrw_shown < 0) init_mrw_shown <= cycle;
+    end
+  end
+
+  // Empty when the boot set was loaded before the PDX was presented, was the
+  // active set when the PDX was taken, and the first MRW followed the PDX by
+  // at least INIT_T5 cycles
+  function automatic string init_order_fault();
+    if (init_load_req < 0 || init_load_done < 0) return "boot set not loaded";
+    if (init_pdx_shown < 0 || init_pdx_taken < 0) return "no PDX";
+    if (init_mrw_shown < 0) return "no MRW";
+    if (init_load_req >= init_pdx_shown || init_load_done >= init_pdx_shown)
+      return $sformatf(
+          "PDX presented in cycle %0d, boot set load requested in cycle %0d and done in cycle %0d",
+          init_pdx_shown,
+          init_load_req,
+          init_load_done
+      );
+    if (!init_pdx_boot_set) return "PDX taken while the active set was not the boot set";
+    if (init_mrw_shown - init_pdx_taken < longint'(init_wake))
+      return $sformatf(
+          "first MRW presented %0d cycles after the PDX was taken, INIT_T5 %0d",
+          init_mrw_shown - init_pdx_taken,
+          init_wake
+      );
+    return "";
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Drain flags
   // ---------------------------------------------------------------------------
   int   busy_left;

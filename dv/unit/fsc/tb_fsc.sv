@@ -695,6 +695,7 @@ module tb_fsc;
     lx_point_t t;
     t               = '0;
     t.timing.t_fc   = TIM_W'($urandom_range(4, 60));
+    t.timing.t_xp   = TIM_W'(400);
     t.timing.t_refi = 16'(3900 >> point);
     t.tck_ps        = 16'(625 << point);
     t.pmic_code     = 8'(8'h40 + 8'(point * 16) + 8'($urandom_range(0, 7)));
@@ -763,6 +764,17 @@ module tb_fsc;
     model_f       = model_l;
   endtask
 
+  task automatic set_init_times(input int t3, input int t5);
+    u_env_l.gcfg.init_t3 = 16'(t3);
+    u_env_l.gcfg.init_t5 = 16'(t5);
+    u_env_f.gcfg.init_t3 = 16'(t3);
+    u_env_f.gcfg.init_t5 = 16'(t5);
+  endtask
+
+  task automatic check_init_order(input string what, input string fault);
+    check(fault == "", {what, ": ", fault});
+  endtask
+
   task automatic do_init(input int boot);
     string  expected_l[$];
     string  expected_f[$];
@@ -793,6 +805,8 @@ module tb_fsc;
     cycles(3);
     compare("init leader", u_env_l.log, expected_l);
     compare("init follower", u_env_f.log, expected_f);
+    check_init_order("init leader", u_env_l.init_order_fault());
+    check_init_order("init follower", u_env_f.init_order_fault());
     check(events_l.init_done && events_f.init_done, "init done event missing");
     check(seq_l.traffic_en && seq_l.ref_enable && !seq_l.init_busy, "traffic not enabled");
     check(seq_l.cur_point == 2'(boot) && !seq_l.fsp_op && !seq_l.fsp_wr, "state after init");
@@ -1160,6 +1174,8 @@ module tb_fsc;
     cycles(3);
     compare(follower ? "init of the follower alone" : "init of the leader alone",
             follower ? u_env_f.log : u_env_l.log, expected);
+    check_init_order(follower ? "init of the follower alone" : "init of the leader alone",
+                     follower ? u_env_f.init_order_fault() : u_env_l.init_order_fault());
   endtask
 
   function automatic int other_point(int point);
@@ -1403,7 +1419,11 @@ module tb_fsc;
             "%s: PDX in cycle %0d, T_CKCKEH until %0d", what, follow_pdx[0] + CMD_TO_PHY, earliest
             ));
     end
+
+    // A wake time longer than the load
+    set_init_times(INIT_T3, 40);
     init_one(1'b0, from);
+    set_init_times(INIT_T3, INIT_T5);
     check(u_env_l.errors == 0 && u_env_f.errors == 0, {what, ": model error"});
     u_env_l.errors = 0;
     u_env_f.errors = 0;
@@ -1721,7 +1741,9 @@ module tb_fsc;
       u_clkc.delays.delete();
       u_pmic.value = u_env_l.tables[2].pmic_code;
       u_clkc.value = u_env_l.tables[2].clk_sel;
+      set_init_times(0, 0);
       do_init(2);
+      set_init_times(INIT_T3, INIT_T5);
       run_change("change after reset", 1, ok, END_DONE, END_DONE, DVFS_DONE, CAUSE_NONE);
     end
 
@@ -1785,7 +1807,9 @@ module tb_fsc;
     u_env_l.catchup_cycles = 0;
     u_pmic.value           = u_env_l.tables[1].pmic_code;
     u_clkc.value           = u_env_l.tables[1].clk_sel;
+    set_init_times(INIT_T3, 0);
     do_init(1);
+    set_init_times(INIT_T3, INIT_T5);
     check(!l_req && !l_park && !l_done, "standalone drives the peer port");
     measure_overhead(1);
     measure_overhead(0);
