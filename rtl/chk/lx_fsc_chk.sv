@@ -273,6 +273,25 @@ module lx_fsc_chk
   assert property (@(posedge clk) disable iff (!rst_n) $fell(adm_stop) |-> !codes_open)
   else $error("admission resumed before every delay code was written");
 
+  // Initialization presents no command, PDX included, before the boot set is
+  // loaded, because the bank unit times each gap from the set active at the time
+  logic boot_asked;
+  logic boot_loaded;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !init_busy) begin
+      boot_asked  <= 1'b0;
+      boot_loaded <= 1'b0;
+    end else begin
+      if (load_req) boot_asked <= 1'b1;
+      if (load_done && boot_asked) boot_loaded <= 1'b1;
+    end
+  end
+
+  a_init_cmd_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy && cmd_req |-> boot_loaded)
+  else $error("%s presented in initialization before the boot set was loaded", cmd.name());
+
   // ---------------------------------------------------------------------------
   // Progress of a change
   // ---------------------------------------------------------------------------
