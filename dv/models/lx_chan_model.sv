@@ -852,9 +852,35 @@ module lx_chan_model
     if (refresh_debt < debt_min) debt_min = refresh_debt;
   endfunction
 
+  // Banks refreshed since the SRX of srx_stamp, kept apart from the command
+  // checks because those flags are already set when the refresh is paid
+  int                   credit_srx_ck = 0;
+  logic [NUM_BANKS-1:0] credit_banks = '0;
+
+  // A refresh pays its cost but earns no credit below the pull-in limit.
+  // One that would have taken the debt past the limit and its slack is
+  // reported, unless the SRX-to-SRE rule needs it.
   function automatic void pay_refresh(int paid);
+    bit rule_needs;
+    int floor_debt;
     if (!refresh_on) return;
-    refresh_debt -= paid;
+
+    // Refresh owed since the last SRX
+    if (srx_stamp.ck != credit_srx_ck) begin
+      credit_srx_ck = srx_stamp.ck;
+      credit_banks  = '0;
+    end
+    rule_needs = sr_exited && credit_banks != '1 &&
+        (paid == NUM_BANKS || !credit_banks[cur_bank]);
+    if (paid == NUM_BANKS) credit_banks = '1;
+    else credit_banks[cur_bank] = 1'b1;
+
+    // Debt with the pull-in floor
+    if (refresh_debt - paid < -ref_pullin - ref_slack && !rule_needs)
+      report($sformatf(
+             "refresh at debt %0d pulled in past the limit -%0d", refresh_debt, ref_pullin));
+    floor_debt   = (refresh_debt < -ref_pullin) ? refresh_debt : -ref_pullin;
+    refresh_debt = (refresh_debt - paid > floor_debt) ? refresh_debt - paid : floor_debt;
     note_debt();
     check_debt();
   endfunction

@@ -104,8 +104,17 @@ module lx_change_refresh_mon
   // ---------------------------------------------------------------------------
   // Refresh rule before SRE
   // ---------------------------------------------------------------------------
+  // Owed whatever the debt, so the REFAB it needs is allowed at the pull-in
+  // limit too
   function automatic bit refresh_required();
     return sr_exited && !refab_since_srx && refpb_since_srx != '1;
+  endfunction
+
+  // A refresh earns no credit below the pull-in limit
+  function automatic int debt_after(int debt, int cost);
+    int floor_debt;
+    floor_debt = (debt < -pullin) ? debt : -pullin;
+    return (debt - cost > floor_debt) ? debt - cost : floor_debt;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -202,11 +211,11 @@ module lx_change_refresh_mon
         CMD_SRE:  if (state == WINDOW_OPEN) entered_sr = 1'b1;
         CMD_REFPB: begin
           refpb_since_srx[phy_cmd_bank[phase]] = 1'b1;
-          debt -= 1;
+          debt = debt_after(debt, 1);
         end
         CMD_REFAB: begin
           refab_since_srx = 1'b1;
-          debt -= NUM_BANKS;
+          debt = debt_after(debt, NUM_BANKS);
         end
         CMD_SRX: begin
           sr_exited       = 1'b1;
