@@ -636,18 +636,85 @@ function automatic real overhead_of(int inst, real start_ps, real end_ps, int ta
   return total;
 endfunction
 
-// Waits for the channel to park, then presents one read that the resume admits
+// Waits for the change's SRE, then presents one read that the resume admits.
+// The entry list is cleared at the request, so an idle self-refresh that the
+// change leaves is not taken for its park.
 task automatic late_reader(int inst, bit idle_case);
   lx_traffic gen = new();
   gen.block_64   = 1'b1;
   gen.beyond_pct = 0;
-  while (chan_power[inst] != PWR_SR && chan_power[inst] != PWR_SRPD) @(posedge clk);
+  while (sre_time[inst].size() == 0) @(posedge clk);
   if (idle_case) masters[inst][0].push(gen.make(1'b0));
+endtask
+
+// Pull-in limit, from the channel models' own debt
+localparam int LIMIT_WAIT = 40000;
+
+function automatic bit at_pullin_limit(int inst);
+  return chan_debt[inst] <= -fws[inst].ref_pullin;
+endfunction
+
+// Debt is sampled between edges, clear of the models' updates
+task automatic await_pullin_limit(string what);
+  longint begin_cycle = cycle;
+  forever begin
+    bit reached = 1'b1;
+    bit frozen = 1'b1;
+    @(negedge clk);
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      if (!at_pullin_limit(inst)) reached = 1'b0;
+      if (!in_self_refresh(chan_power[inst])) frozen = 1'b0;
+    end
+    if (reached) return;
+    if (frozen || cycle - begin_cycle > LIMIT_WAIT) begin
+      lx_error($sformatf(
+               "%s: channel debts %0d and %0d, pull-in limits -%0d and -%0d not reached",
+               what,
+               chan_debt[LEADER],
+               chan_debt[FOLLOWER],
+               fws[LEADER].ref_pullin,
+               fws[FOLLOWER].ref_pullin
+               ));
+      return;
+    end
+  end
+endtask
+
+// Both channels in idle self-refresh with the debt at the pull-in limit. An
+// entry that a debt tick beat by a cycle is woken by one read and retried.
+task automatic await_idle_sr_at_limit(string what);
+  lx_traffic gen = new();
+  gen.block_64   = 1'b1;
+  gen.beyond_pct = 0;
+  for (int attempt = 0; attempt < 4; attempt++) begin
+    bit     missed = 1'b0;
+    longint begin_cycle = cycle;
+    while (!in_self_refresh(chan_power[LEADER]) || !in_self_refresh(chan_power[FOLLOWER])) begin
+      if (cycle - begin_cycle > LIMIT_WAIT) begin
+        lx_error($sformatf("%s: no idle self-refresh in %0d cycles", what, LIMIT_WAIT));
+        return;
+      end
+      @(negedge clk);
+    end
+
+    // The testbench logs an entry one edge late. It is waited for here, since
+    // one logged after measure_change clears the log is taken for the change's.
+    wait_cycles(4);
+    for (int inst = 0; inst < NUM_INST; inst++)
+    if (!at_pullin_limit(inst) || !in_self_refresh(chan_power[inst])) begin
+      missed = 1'b1;
+      masters[inst][0].push(gen.make(1'b0));
+    end
+    if (!missed) return;
+    wait_idle(2'b11);
+  end
+  lx_error($sformatf("%s: idle self-refresh never entered at the pull-in limit", what));
 endtask
 
 localparam int TRACE_LEAD = 64;
 
-task automatic measure_change(int from, int target, bit loaded, ref real worst);
+task automatic measure_change(int from, int target, bit loaded, ref real worst,
+                              input string setting = "", input bit at_limit = 1'b0);
   real    start_ps;
   real    end_ps;
   real    drain_cycles;
@@ -655,6 +722,7 @@ task automatic measure_change(int from, int target, bit loaded, ref real worst);
   longint first_accept;
   string  kind;
   kind = (target == from) ? "current" : (TCK_PS[target] < TCK_PS[from]) ? "speed-up" : "slow-down";
+  if (setting == "") setting = loaded ? "load" : "idle";
   edge_log.delete();
   edge_log_on = 1'b1;
   for (int inst = 0; inst < NUM_INST; inst++) begin
@@ -666,6 +734,7 @@ task automatic measure_change(int from, int target, bit loaded, ref real worst);
   // from an earlier command into the window, a pull-in REFPB's above all, is
   // taken out like any other
   wait_cycles(TRACE_LEAD);
+  if (at_limit) await_pullin_limit($sformatf("%s %s change", setting, kind));
   fork
     expect_change(LEADER, target, DVFS_DONE, CAUSE_NONE);
     late_reader(LEADER, !loaded);
@@ -697,7 +766,7 @@ task automatic measure_change(int from, int target, bit loaded, ref real worst);
     drain_cycles = (start_ps - real'(request_time[LEADER])) / real'(CLK_PERIOD_PS[from]);
     $display(
         "dvfs_overhead: i%0d %-9s %-5s %0d->%0d overhead %5.1f cycles, window %0.1f ns, drain %0.1f cycles at %0.1f %% bus",
-        inst, kind, loaded ? "load" : "idle", from, target, figure, (end_ps - start_ps) / 1000.0,
+        inst, kind, setting, from, target, figure, (end_ps - start_ps) / 1000.0,
         drain_cycles, 100.0 * drain_share(inst, from));
     if (figure > worst) worst = figure;
     if (figure > OVERHEAD_TARGET)
@@ -729,6 +798,40 @@ task automatic test_dvfs_overhead();
   measure_change(1, 0, 1'b1, worst);
   measure_change(0, 0, 1'b1, worst);
   stop_background(2'b11);
+
+  // Change right after another at the pull-in limit, self-refresh off
+  wait_idle(2'b11);
+  await_pullin_limit("first of two changes");
+  expect_change(LEADER, 0, DVFS_DONE, CAUSE_NONE);
+  measure_change(0, 0, 1'b0, worst, "next", 1'b1);
+
+  // Changes out of idle self-refresh at the pull-in limit
+  wait_idle(2'b11);
+  for (int inst = 0; inst < NUM_INST; inst++) set_power_regs(inst, 0, 1'b1, 4000);
+  await_idle_sr_at_limit("point 0");
+  measure_change(0, 1, 1'b0, worst, "sr", 1'b1);
+  wait_idle(2'b11);
+  expect_change(LEADER, 3, DVFS_DONE, CAUSE_NONE);
+  wait_idle(2'b11);
+  for (int inst = 0; inst < NUM_INST; inst++) set_power_regs(inst, 0, 1'b1, 2000);
+  await_idle_sr_at_limit("point 3");
+  measure_change(3, 0, 1'b0, worst, "sr", 1'b1);
+
+  // Change right after another at PULLIN 5
+  wait_idle(2'b11);
+  // The debt check resumes in the edge that restarts the models' count, and
+  // it can still see the old count at the port there. The count is restarted
+  // ahead of the reset to avoid a false report of the debt at -64.
+  for (int inst = 0; inst < NUM_INST; inst++) begin
+    fws[inst].ref_pullin = 5;
+    chan_start_refresh(inst);
+  end
+  start_pair();
+  set_backpressure(LEADER, 100, 0);
+  set_backpressure(FOLLOWER, 100, 0);
+  await_pullin_limit("first of two changes at PULLIN 5");
+  expect_change(LEADER, 0, DVFS_DONE, CAUSE_NONE);
+  measure_change(0, 0, 1'b0, worst, "next5", 1'b1);
   $display("dvfs_overhead: worst %0.1f cycles, target %0.0f", worst, OVERHEAD_TARGET);
 endtask
 
