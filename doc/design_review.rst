@@ -421,10 +421,28 @@ the sign-off runs. The findings are listed below.
      - Minor
      - Every unit layout, ``make synth``, ``make gl-sim`` and ``make gl-reset`` run on one release revision
      - ``make pnr``, ``make synth``, ``make gl-sim`` and ``make gl-reset`` (figures in the README)
-     - Open. ``make synth``, ``make gl-reset``, ``make gl-sim`` and the layouts of the refresh unit and the sequencer have run on revision db21ed1, before RL3. The unit layouts that have not run to the end are listed in the README's known issues
+     - Open. ``make synth``, ``make gl-reset``, ``make gl-sim`` and the layouts of the refresh unit and the sequencer have run on revision 3deb784, which holds RL3 to RL6. The other five units are unchanged since db21ed1, and their layouts that have not run to the end on it are listed in the README's known issues
    * - RL3
      - The change module's step struct carried the clock acknowledge into the clock waits, whose ready flag goes back into the change module. Verilator saw a loop through the two structs (UNOPTFLAT), and the coverage build of the fsc unit test issued a second PREA and repeated MRWs in four follower aborts, while the plain build passed
      - Moderate
      - The acknowledge leaves the change module on a port of its own. The logic is unchanged
      - fsc unit test on the coverage build (2,013 passed, 0 failed, 5 failures before) and on the plain build, ``formal-fsc`` PASS, and the CI check of ``make coverage``
+     - Closed
+   * - RL4
+     - A change requested while the channel idles in self-refresh with the debt at its pull-in limit, or right after another change, waited up to eight refresh intervals for the debt to rise before the catch-up REFAB that the SRX-to-SRE rule needs (1,463 cycles of overhead from self-refresh at 3200 MT/s, against 64). The refresh before an idle self-refresh entry after an SRX waited the same way
+     - Serious
+     - The refresh that the rule still needs is raised whatever the debt, in the catch-up and once an idle self-refresh entry is due, and a refresh pulled in past the limit earns no credit (interface specification, sections 4.3, 6.1 and 9.2)
+     - Four cases of ``dvfs_overhead`` at the pull-in limit (16.0 to 24.8 cycles, 200.5 to 1,463.8 before), the rule refresh cases of the refresh unit test and ``a_rule_refresh`` in the refresh checker, all failing on the revision before the fix
+     - Closed
+   * - RL5
+     - Initialization issued PDX while the active set still held its reset value, so tXP from the PDX was timed as zero. With T_XP 400 CK in the boot table and INIT_T5 0 the first MRW came 120 CK after the PDX
+     - Serious
+     - The boot set and delay codes are loaded before the PDX, so every gap from it on is timed by the boot set (interface specification, section 9.1)
+     - ``init_txp`` top-level test and the channel model's check of the boot table as written, the initialization order checks of the sequencer unit test and ``a_init_cmd_after_load``, all failing on the revision before the fix
+     - Closed
+   * - RL6
+     - The DVFS request and point inputs had a bare false path. The point is taken a cycle after the synchronized request, so a point bit that placement made later than the request by more than a period could start a change to a wrong point
+     - Moderate
+     - A half-period maximum delay from the port without clock latency on both inputs, and no hold check. The PMIC and clock-controller answers stay false paths
+     - ``make synth`` and the sequencer's layout report the slack of these inputs per corner, and ``syn/pnr_check.py`` fails a unit whose report is missing or negative
      - Closed
