@@ -184,7 +184,7 @@ made on earlier revisions and are listed in the known issues.
 | Worst hold slack, fast corner, same netlist | 0 ps or more | -55.0 ps (see the known issues) | `make synth` |
 | Port reorder-buffer proof, 4 slots, 2 IDs | unbounded, or a stated depth | PASS, unbounded by induction over 4 steps, in 26 s. The cover run takes 6 s and reaches a beat of the later visit after every slot has been allocated twice at step 10 | `make formal-axi_port` |
 | Netlist started from X in Icarus, `rst_n` low for two cycles, on 3deb784 | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported. A copy of the netlist of db21ed1 whose flop of `pmic_vsel_o[0]` takes its own output as its D input, so that reset never reaches it, failed with 400 unknown samples (not repeated on 3deb784) | `make gl-reset`, and the copy with `GL_NETLIST` |
-| Netlist in Verilator with the platform's cell models, both instances, `random` test, seed 11, 60 bursts per port, 3200 MT/s, refresh on, on db21ed1 | test passes with reads checked and at least one refresh | passed. 84 reads and 96 writes checked on the leader, 87 and 93 on the follower, 15 and 18 refreshes, no unknown data. The target took 1,630 s with two jobs on a machine loaded with layouts. A copy of the netlist with the D input of the flop of `phy_rddata` bit 77 tied low fails with 27 read-data errors | `make gl-sim`, and the copy with `GL_NETLIST` |
+| Netlist in Verilator with the platform's cell models, both instances, `random` test, seed 11, 60 bursts per port, 3200 MT/s, refresh on, on 3deb784 | test passes with reads checked and at least one refresh | passed. 84 reads and 96 writes checked on the leader, 87 and 93 on the follower, 15 and 18 refreshes, no unknown data. The target took about 22 minutes with four jobs beside two top-level builds. A copy of the netlist of db21ed1 with the D input of the flop of `phy_rddata` bit 77 tied low failed with 27 read-data errors (not repeated on 3deb784) | `make gl-sim`, and the copy with `GL_NETLIST` |
 | Line coverage of the shipped RTL over the unit tests and the top-level tests | at least 90 % | 99.0 % of 628 line points | `make coverage` |
 | Branch coverage, same runs | at least 90 % | 99.0 % of 932 branch points | `make coverage` |
 | Cover points hit, same runs | every one | 193 of 193 | `make coverage` |
