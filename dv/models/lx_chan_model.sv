@@ -191,11 +191,18 @@ module lx_chan_model
   int  need_ck         [NUM_TIM_REGS];
   int  need_ckelck;
   int  need_ckckeh;
+  int  timing_seen;
 
   // A change seen at this edge, checked once the reset pin is known
   bit  clock_changed;
   real old_tck_ps;
   int  old_ckelck;
+
+  // Table of the point at the measured clock, with the test's overrides
+  function automatic void load_timing();
+    for (int i = 0; i < NUM_TIM_REGS; i++) need_ck[i] = timing_ck(point, i, tck_ps);
+    timing_seen = timing_edits;
+  endfunction
 
   // The table point follows the clock, and keeps the last known point while
   // the clock matches none, so RL and WL stay defined.
@@ -204,7 +211,10 @@ module lx_chan_model
     int  matched;
     if (last_edge_ps < 0.0) return;
     period_ps = edge_ps - last_edge_ps;
-    if (tck_ps == period_ps / 4.0 && clock_known) return;
+    if (tck_ps == period_ps / 4.0 && clock_known) begin
+      if (timing_seen != timing_edits) load_timing();
+      return;
+    end
     if (clock_known) begin
       clock_changed = 1'b1;
       old_tck_ps    = tck_ps;
@@ -218,8 +228,7 @@ module lx_chan_model
     if (matched >= 0) point = matched;
     clock_known     = 1'b1;
     clock_change_ck = cycle * NUM_PHASES;
-    for (int i = 0; i < NUM_TIM_REGS; i++)
-    need_ck[i] = ns_to_ck(TIM_NS[i][point], TIM_NCK[i][point], tck_ps);
+    load_timing();
     need_ckelck = ns_to_ck(CKELCK_NS[point], CKELCK_NCK[point], tck_ps);
     need_ckckeh = ns_to_ck(CKCKEH_NS[point], CKCKEH_NCK[point], tck_ps);
   endfunction
@@ -1331,6 +1340,7 @@ module lx_chan_model
     clear_power_counts();
     for (int i = 0; i < NUM_DLY; i++) dly_code[i] = '0;
     for (int i = 0; i < NUM_TIM_REGS; i++) need_ck[i] = TIM_NCK[i][0];
+    timing_seen       = 0;
     clear_channel();
   end
 

@@ -114,6 +114,23 @@ package lx_tb_points_pkg;
   };
 
   // ---------------------------------------------------------------------------
+  // Timing overrides
+  // ---------------------------------------------------------------------------
+  // A test may replace one timing field of one point, in CK (cycles for
+  // PHY_RL and T_REFI). The firmware's table writes and the channel model's
+  // checks both take the new value. The channel model reloads its table when
+  // the edit count moves.
+  bit timing_forced[NUM_TIM_REGS][NUM_POINTS];
+  int timing_value [NUM_TIM_REGS][NUM_POINTS];
+  int timing_edits = 0;
+
+  function automatic void set_timing(int point, int idx, int value);
+    timing_forced[idx][point] = 1'b1;
+    timing_value[idx][point]  = value;
+    timing_edits++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // Clock-change settling
   // ---------------------------------------------------------------------------
   // tCKELCK runs from CKE low to a clock change, tCKCKEH from a stable clock to
@@ -185,11 +202,18 @@ package lx_tb_points_pkg;
 
   // Register value in CK (cycles for PHY_RL and T_REFI) of a timing
   function automatic int tim_reg(int point, int idx);
+    if (timing_forced[idx][point]) return timing_value[idx][point];
     case (idx)
       TIX_PHY_RL: return TIM_NCK[idx][point];
       TIX_REFI:   return int'($floor(TIM_NS[idx][point] * 1000.0 / CLK_PERIOD_PS[point]));
       default:    return ns_to_ck(TIM_NS[idx][point], TIM_NCK[idx][point], real'(TCK_PS[point]));
     endcase
+  endfunction
+
+  // CK that a timing needs at a measured tCK
+  function automatic int timing_ck(int point, int idx, real tck_ps);
+    if (timing_forced[idx][point]) return timing_value[idx][point];
+    return ns_to_ck(TIM_NS[idx][point], TIM_NCK[idx][point], tck_ps);
   endfunction
 
   // tCKELCK and tCKCKEH in CK of a point's clock
