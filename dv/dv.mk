@@ -22,6 +22,7 @@ TOP_CASES    += fw_mr_x4:50 power_reset:51
 TOP_CASES    += dvfs_fast_clock:64
 TOP_CASES    += power_slots:52
 TOP_CASES    += dvfs_reset_one:53
+TOP_CASES    += init_txp:54
 
 top_seed      = $(patsubst $(1):%,%,$(filter $(1):%,$(TOP_CASES)))
 top_plusargs  = $(if $(filter dvfs_stress,$(1)),+SWITCHES=$(TOP_SWITCHES))

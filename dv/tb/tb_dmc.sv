@@ -1039,6 +1039,7 @@ module tb_dmc;
   `LX_TEST("dvfs_fast_clock",       test_dvfs_fast_clock())
   `LX_TEST("power_slots",           test_power_slots())
   `LX_TEST("dvfs_reset_one",        test_dvfs_reset_one())
+  `LX_TEST("init_txp",              test_init_txp())
 
 `undef LX_TEST
 

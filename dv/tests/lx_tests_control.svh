@@ -1,5 +1,5 @@
 // =============================================================================
-// lx_tests_control.svh : error, reset and firmware command tests
+// lx_tests_control.svh : error, reset, initialization and firmware tests
 // =============================================================================
 
 // Sticky status, checked against the interrupt pins a few cycles later
@@ -305,4 +305,112 @@ task automatic test_fw_mr();
 
   stream_stop = 1'b1;
   wait_idle(2'b01);
+endtask
+
+// ---------------------------------------------------------------------------
+// init_txp
+// ---------------------------------------------------------------------------
+localparam int INIT_ROUNDS = 2;
+localparam int INIT_BOOT[INIT_ROUNDS] = '{0, 2};
+localparam int INIT_XP_CK[INIT_ROUNDS] = '{400, 600};
+
+function automatic int chan_need_ck(int inst, int idx);
+  return (inst == LEADER) ? g_inst[0].u_chan.need_ck[idx] : g_inst[1].u_chan.need_ck[idx];
+endfunction
+
+// The first command after the initialization PDX waits tXP of the boot
+// point's table as firmware wrote it
+function automatic void check_init_exit(int inst, int point, string what);
+  int     pdx_index = -1;
+  int     mrw_index = -1;
+  int     gap;
+  int     need;
+  string  next_name;
+  need = tim_reg(point, TIX_XP);
+  for (int i = 0; i < trace[inst].size(); i++) begin
+    if (pdx_index < 0 && trace[inst][i].cmd == CMD_PDX) pdx_index = i;
+    if (pdx_index >= 0 && mrw_index < 0 && trace[inst][i].cmd == CMD_MRW) mrw_index = i;
+  end
+  if (pdx_index != 0) begin
+    lx_error($sformatf("i%0d %s: PDX is not the first command of initialization", inst, what));
+    if (pdx_index < 0) return;
+  end
+  if (pdx_index + 1 >= trace[inst].size()) begin
+    lx_error($sformatf("i%0d %s: no command after the initialization PDX", inst, what));
+    return;
+  end
+
+  // Gap at the pins
+  gap = NUM_PHASES * int'(trace[inst][pdx_index+1].cycle - trace[inst][pdx_index].cycle) +
+      trace[inst][pdx_index+1].phase - trace[inst][pdx_index].phase;
+  next_name = trace[inst][pdx_index+1].cmd.name();
+  $display("init_txp: i%0d %s: PDX in cycle %0d, first MRW in cycle %0d, %s %0d CK after the PDX",
+           inst, what, trace[inst][pdx_index].cycle,
+           (mrw_index < 0) ? -1 : trace[inst][mrw_index].cycle, next_name, gap);
+  if (gap < need)
+    lx_error($sformatf(
+             "i%0d %s: %s %0d CK after the initialization PDX, tXP %0d CK",
+             inst,
+             what,
+             next_name,
+             gap,
+             need
+             ));
+  if (trace[inst][pdx_index+1].cmd != CMD_MRW || trace[inst][pdx_index+1].mr_addr != int'(SP_ADDR))
+    lx_error($sformatf(
+             "i%0d %s: %s after the initialization PDX, MRW of MR%0d expected",
+             inst,
+             what,
+             next_name,
+             SP_ADDR
+             ));
+
+  // The channel model checks the same gap
+  if (chan_need_ck(inst, TIX_XP) != need)
+    lx_error($sformatf(
+             "i%0d %s: channel model checks tXP of %0d CK, table holds %0d CK",
+             inst,
+             what,
+             chan_need_ck(inst, TIX_XP),
+             need
+             ));
+endfunction
+
+task automatic test_init_txp();
+  lx_traffic gen = new();
+  string     what;
+  role[LEADER]    = ROLE_STANDALONE;
+  role[FOLLOWER]  = ROLE_STANDALONE;
+  gen.row_count   = 8;
+  gen.block_count = 8;
+  gen.beyond_pct  = 0;
+  for (int inst = 0; inst < NUM_INST; inst++) fws[inst].init_t5 = 0;
+
+  for (int round = 0; round < INIT_ROUNDS; round++) begin
+    what = $sformatf("boot point %0d with T_XP %0d CK", INIT_BOOT[round], INIT_XP_CK[round]);
+    set_timing(INIT_BOOT[round], TIX_XP, INIT_XP_CK[round]);
+
+    // Bring-up with the commands traced from the reset release
+    reset_dut(16, INIT_BOOT[round]);
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      trace[inst].delete();
+      trace_on[inst] = 1'b1;
+    end
+    wait_cycles(2);
+    bring_up(2'b11, INIT_BOOT[round]);
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      trace_on[inst] = 1'b0;
+      check_init_exit(inst, INIT_BOOT[round], what);
+    end
+
+    // Traffic and data read back
+    set_backpressure(LEADER, 90, 10);
+    set_backpressure(FOLLOWER, 90, 10);
+    fork
+      run_ports(LEADER, gen, 40);
+      run_ports(FOLLOWER, gen, 40);
+    join
+    wait_idle(2'b11);
+    write_read_back(2'b11, 90 + round);
+  end
 endtask
