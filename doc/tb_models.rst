@@ -62,7 +62,9 @@ rising edges and takes tCK as a quarter of it. The measured period selects the
 running point when it is within 1 % of a point's period. Every rule is
 converted at each command with the measured tCK as max(ceil(ns / tCK), nCK),
 so a controller that runs the timings of one point on the clock of another is
-caught.
+caught. A test can replace one field of one point's table with
+``set_timing(point, index, value)`` of ``lx_tb_points_pkg``, and both the
+firmware's table writes and the model's checks then use that value.
 
 A gap that spans a clock change is counted in CK of two different clocks. Such
 a gap is accepted when it holds either in CK or in elapsed time at the new tCK.
