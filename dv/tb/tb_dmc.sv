@@ -794,9 +794,13 @@ module tb_dmc;
     @(posedge clk);
     rst_n <= 1'b0;
     for (int inst = 0; inst < NUM_INST; inst++) drop_instance(inst);
+
+    // A lower boot voltage waits for the slower clock, which starts at the
+    // next edge, because the PMIC model flags a clock too fast for its code.
+    if (PMIC_CODE[boot_point] >= pmic_vcode) u_pmic.set_boot(PMIC_CODE[boot_point]);
     u_clkc.set_boot(CLK_SEL[boot_point]);
-    u_pmic.set_boot(PMIC_CODE[boot_point]);
     wait_cycles(cycles);
+    u_pmic.set_boot(PMIC_CODE[boot_point]);
     rst_n <= 1'b1;
   endtask
 
