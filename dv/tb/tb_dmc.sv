@@ -794,9 +794,13 @@ module tb_dmc;
     @(posedge clk);
     rst_n <= 1'b0;
     for (int inst = 0; inst < NUM_INST; inst++) drop_instance(inst);
+
+    // A lower boot voltage waits for the slower clock, which starts at the
+    // next edge, because the PMIC model flags a clock too fast for its code.
+    if (PMIC_CODE[boot_point] >= pmic_vcode) u_pmic.set_boot(PMIC_CODE[boot_point]);
     u_clkc.set_boot(CLK_SEL[boot_point]);
-    u_pmic.set_boot(PMIC_CODE[boot_point]);
     wait_cycles(cycles);
+    u_pmic.set_boot(PMIC_CODE[boot_point]);
     rst_n <= 1'b1;
   endtask
 
@@ -1039,6 +1043,7 @@ module tb_dmc;
   `LX_TEST("dvfs_fast_clock",       test_dvfs_fast_clock())
   `LX_TEST("power_slots",           test_power_slots())
   `LX_TEST("dvfs_reset_one",        test_dvfs_reset_one())
+  `LX_TEST("init_txp",              test_init_txp())
 
 `undef LX_TEST
 
