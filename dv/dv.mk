@@ -23,6 +23,7 @@ TOP_CASES    += dvfs_fast_clock:64
 TOP_CASES    += power_slots:52
 TOP_CASES    += dvfs_reset_one:53
 TOP_CASES    += init_txp:54
+TOP_CASES    += power_srx_refresh:55
 
 top_seed      = $(patsubst $(1):%,%,$(filter $(1):%,$(TOP_CASES)))
 top_plusargs  = $(if $(filter dvfs_stress,$(1)),+SWITCHES=$(TOP_SWITCHES))

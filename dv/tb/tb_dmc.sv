@@ -1044,6 +1044,7 @@ module tb_dmc;
   `LX_TEST("power_slots",           test_power_slots())
   `LX_TEST("dvfs_reset_one",        test_dvfs_reset_one())
   `LX_TEST("init_txp",              test_init_txp())
+  `LX_TEST("power_srx_refresh",     test_power_srx_refresh())
 
 `undef LX_TEST
 

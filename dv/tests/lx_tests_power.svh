@@ -948,3 +948,255 @@ task automatic test_power_slots();
   end
   if (slot_hits[LEADER][CMD_SRX][2] == 0) lx_error("no SRX in slot 2");
 endtask
+
+// ---------------------------------------------------------------------------
+// power_srx_refresh: the refresh between SRX and SRE at the pull-in limit
+// ---------------------------------------------------------------------------
+// The debt is held at the pull-in limit, so the REFAB, or the REFPB to each
+// bank, that every SRE after an SRX needs must be raised whatever the debt.
+// At the quarter rate one interval is longer than the whole stretch from SRX
+// to SRE, so no refresh in it can be a pull-in, and a controller that waited
+// for the debt to rise would miss each bound by most of an interval.
+localparam int SRXR_SR_IDLE = 40;
+localparam int SRXR_ROUNDS = 4;
+localparam int SRXR_STAY = 300;
+localparam int SRXR_SLACK = 64;
+localparam int SRXR_EARLY = 4;
+localparam int SRXR_ROW = 37;
+
+function automatic int srxr_cycles(int ck);
+  return (ck + NUM_PHASES - 1) / NUM_PHASES;
+endfunction
+
+// From the first refresh that SRE needs to the SRE, with the PREA before it
+function automatic int srxr_refresh_cycles(bit all_bank);
+  if (all_bank) return srxr_cycles(tim_reg(0, TIX_RP_AB) + tim_reg(0, TIX_RFC_AB));
+  return srxr_cycles(
+      tim_reg(0, TIX_RP_AB) + (NUM_BANKS - 1) * tim_reg(0, TIX_PBR2PBR) + tim_reg(0, TIX_RFC_PB)
+  );
+endfunction
+
+// From the change's PREA to its SRE: the REFAB, the descriptor write and the
+// pre-stage list
+function automatic int srxr_change_cycles();
+  return srxr_cycles(
+      tim_reg(0, TIX_RP_AB) + tim_reg(0, TIX_RFC_AB) + (PRE_COUNT + 1) * tim_reg(0, TIX_MRW));
+endfunction
+
+function automatic string srxr_mode(bit all_bank);
+  return all_bank ? "all-bank" : "per-bank";
+endfunction
+
+// Index of the first traced command of a kind at or after a trace index, -1
+// when there is none
+function automatic int srxr_find(lx_cmd_e cmd, int from);
+  for (int i = from; i < trace[LEADER].size(); i++) if (trace[LEADER][i].cmd == cmd) return i;
+  return -1;
+endfunction
+
+// Refresh commands strictly between two trace indices. Per-bank, every bank
+// must be refreshed exactly once, all-bank by exactly one REFAB.
+function automatic void srxr_check_refresh(bit refab_only, int first, int last, string what);
+  int refab = 0;
+  int refpb = 0;
+  int hits      [NUM_BANKS];
+  foreach (hits[b]) hits[b] = 0;
+  for (int i = first + 1; i < last; i++) begin
+    if (trace[LEADER][i].cmd == CMD_REFAB) refab++;
+    if (trace[LEADER][i].cmd == CMD_REFPB) begin
+      refpb++;
+      hits[trace[LEADER][i].bank]++;
+    end
+  end
+  $display("power_srx_refresh: %s: %0d REFAB and %0d REFPB", what, refab, refpb);
+  if (refab_only) begin
+    if (refab != 1 || refpb != 0)
+      lx_error($sformatf("%s: %0d REFAB and %0d REFPB, one REFAB expected", what, refab, refpb));
+    return;
+  end
+  if (refab != 0) lx_error($sformatf("%s: %0d REFAB in per-bank mode", what, refab));
+  foreach (hits[b])
+  if (hits[b] != 1)
+    lx_error($sformatf("%s: bank %0d refreshed %0d times, once expected", what, b, hits[b]));
+endfunction
+
+function automatic void srxr_check_sre_debt(string what);
+  int debt;
+  if (sre_debt[LEADER].size() == 0) begin
+    lx_error($sformatf("%s: no SRE recorded", what));
+    return;
+  end
+  debt = sre_debt[LEADER][$];
+  if (debt < -PWR_PULLIN || debt > -PWR_PULLIN + DEBT_SLACK)
+    lx_error($sformatf("%s: debt %0d at SRE, pull-in limit -%0d", what, debt, PWR_PULLIN));
+endfunction
+
+// A read wakes the channel from self-refresh, and the next idle entry must
+// follow SR_IDLE by no more than the refresh that SRE needs
+task automatic srxr_idle_round(bit all_bank, int round, int interval);
+  lx_traffic gen = new();
+  lx_axi_txn txn;
+  longint    idle_cycle;
+  int        srx;
+  int        sre;
+  longint    delay;
+  longint    span;
+  int        bound;
+  string     what;
+  what  = $sformatf("%s wake %0d", srxr_mode(all_bank), round);
+  bound = SRXR_SR_IDLE + SRXR_SLACK + srxr_refresh_cycles(all_bank);
+  wait_cycles(SRXR_STAY);
+  trace[LEADER].delete();
+  trace_on[LEADER] = 1'b1;
+
+  txn = block_burst(LEADER, round % NUM_PORTS, 1'b0,
+                    gen.block_address(SRXR_ROW, round % NUM_BANKS, round));
+  wait_idle(2'b01);
+  idle_cycle = cycle;
+  wait_power(LEADER, PWR_SR, bound + (NUM_BANKS + 2) * interval, what);
+  trace_on[LEADER] = 1'b0;
+
+  srx              = srxr_find(CMD_SRX, 0);
+  sre              = (srx < 0) ? -1 : srxr_find(CMD_SRE, srx);
+  if (sre < 0) begin
+    lx_error($sformatf("%s: no SRX and SRE in the trace", what));
+    return;
+  end
+  delay = trace[LEADER][sre].cycle - idle_cycle;
+  span  = trace[LEADER][sre].cycle - trace[LEADER][srx].cycle;
+  $display("power_srx_refresh: %s: SRE %0d cycles after idle (bound %0d), %0d after SRX", what,
+           delay, bound, span);
+  if (delay > bound)
+    lx_error($sformatf("%s: SRE %0d cycles after idle, bound %0d", what, delay, bound));
+  if (span >= interval)
+    lx_error($sformatf(
+             "%s: SRX to SRE took %0d cycles, not less than the interval of %0d, so the test cannot tell a pull-in refresh",
+             what,
+             span,
+             interval
+             ));
+  srxr_check_refresh(all_bank, srx, sre, what);
+  srxr_check_sre_debt(what);
+endtask
+
+// The catch-up of a change issues the REFAB that its SRE needs at once
+task automatic srxr_change(bit all_bank, string kind, int interval);
+  int     prea;
+  int     sre;
+  int     srx;
+  int     bound;
+  longint delay;
+  string  what;
+  what  = $sformatf("%s change %s", srxr_mode(all_bank), kind);
+  bound = srxr_change_cycles() + SRXR_SLACK;
+  trace[LEADER].delete();
+  trace_on[LEADER] = 1'b1;
+  expect_change(LEADER, 0, DVFS_DONE, CAUSE_NONE);
+  trace_on[LEADER] = 1'b0;
+
+  prea             = srxr_find(CMD_PREA, 0);
+  sre              = (prea < 0) ? -1 : srxr_find(CMD_SRE, prea);
+  if (sre < 0) begin
+    lx_error($sformatf("%s: no PREA and SRE in the trace", what));
+    return;
+  end
+  srx   = srxr_find(CMD_SRX, sre);
+  delay = trace[LEADER][sre].cycle - trace[LEADER][prea].cycle;
+  $display("power_srx_refresh: %s: SRE %0d cycles after PREA (bound %0d)", what, delay, bound);
+  if (delay > bound)
+    lx_error($sformatf("%s: SRE %0d cycles after PREA, bound %0d", what, delay, bound));
+  srxr_check_refresh(1'b1, prea, sre, what);
+  srxr_check_sre_debt(what);
+  if (srx < 0) lx_error($sformatf("%s: no SRX after the change's SRE", what));
+endtask
+
+// A refresh at the pull-in limit earns no credit, so after a wake the first
+// refresh comes once the debt has risen by one refresh's cost
+task automatic srxr_credit(bit all_bank, int interval);
+  lx_traffic gen = new();
+  lx_axi_txn txn;
+  int        cost;
+  lx_cmd_e   refresh_cmd;
+  int        srx;
+  int        first;
+  longint    from;
+  longint    gap;
+  int        expected;
+  string     what;
+  what        = $sformatf("%s first refresh after a wake", srxr_mode(all_bank));
+  cost        = all_bank ? NUM_BANKS : 1;
+  refresh_cmd = all_bank ? CMD_REFAB : CMD_REFPB;
+  expected    = cost * interval;
+  set_power_regs(LEADER, 0, 1'b0, 0);
+  trace[LEADER].delete();
+  trace_on[LEADER] = 1'b1;
+
+  txn              = block_burst(LEADER, 0, 1'b0, gen.block_address(SRXR_ROW + 1, 0, 0));
+  wait_idle(2'b01);
+  from  = cycle;
+  first = -1;
+  while (first < 0 && cycle - from < expected + 2 * NUM_BANKS * interval) begin
+    @(posedge clk);
+    first = srxr_find(refresh_cmd, 0);
+  end
+  trace_on[LEADER] = 1'b0;
+
+  srx              = srxr_find(CMD_SRX, 0);
+  if (srx < 0 || first < 0) begin
+    lx_error($sformatf("%s: no SRX or no refresh within %0d cycles", what, cycle - from));
+    return;
+  end
+  gap = trace[LEADER][first].cycle - trace[LEADER][srx].cycle;
+  $display("power_srx_refresh: %s %0d cycles after SRX, %0d expected", what, gap, expected);
+  if (gap < expected - SRXR_EARLY || gap > expected + SRXR_SLACK)
+    lx_error($sformatf(
+             "%s %0d cycles after SRX, %0d to %0d expected",
+             what,
+             gap,
+             expected - SRXR_EARLY,
+             expected + SRXR_SLACK
+             ));
+endtask
+
+task automatic test_power_srx_refresh();
+  int interval;
+  for (int mode = 0; mode < 2; mode++) begin
+    bit all_bank = mode[0];
+    fws[LEADER].ref_all_bank = all_bank;
+    fws[LEADER].ref_rate     = RATE_QUARTER;
+    fws[LEADER].ref_postpone = PWR_POSTPONE;
+    fws[LEADER].ref_pullin   = PWR_PULLIN;
+    start(ROLE_STANDALONE, ROLE_STANDALONE, 2'b01);
+    interval = refresh_interval_clk(RATE_QUARTER);
+    $display(
+        "power_srx_refresh: %s, interval %0d cycles, refresh before SRE %0d cycles, change PREA to SRE %0d cycles",
+        srxr_mode(all_bank), interval, srxr_refresh_cycles(all_bank), srxr_change_cycles());
+
+    // Debt at the pull-in limit
+    begin
+      longint from = cycle;
+      while (chan_debt[LEADER] > -PWR_PULLIN + DEBT_SLACK) begin
+        if (cycle - from >= 4 * PWR_PULLIN * interval) break;
+        @(posedge clk);
+      end
+      if (chan_debt[LEADER] > -PWR_PULLIN + DEBT_SLACK)
+        lx_error($sformatf("pull-in limit not reached, debt %0d", chan_debt[LEADER]));
+    end
+
+    // Idle entries after wakes
+    set_power_regs(LEADER, 0, 1'b1, SRXR_SR_IDLE);
+    wait_power(LEADER, PWR_SR, SRXR_SR_IDLE + PWR_SR_SLACK, "first entry");
+    for (int round = 0; round < SRXR_ROUNDS; round++) srxr_idle_round(all_bank, round, interval);
+
+    // A change requested in self-refresh, then one right after it
+    set_power_regs(LEADER, 0, 1'b0, 0);
+    srxr_change(all_bank, "requested in self-refresh", interval);
+    srxr_change(all_bank, "requested after a change", interval);
+
+    // Debt after the forced refresh
+    set_power_regs(LEADER, 0, 1'b1, SRXR_SR_IDLE);
+    wait_power(LEADER, PWR_SR, SRXR_SR_IDLE + PWR_SR_SLACK, "entry after the changes");
+    srxr_check_sre_debt($sformatf("%s entry after the changes", srxr_mode(all_bank)));
+    srxr_credit(all_bank, interval);
+  end
+endtask
