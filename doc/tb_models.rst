@@ -184,13 +184,19 @@ from the running point's codes.
 ``start_refresh`` starts the debt at zero and must be called when ``INIT_DONE``
 is seen. One unit is added every tREFI >> (3 + log2 of the rate multiplier)
 cycles, with tREFI in cycles of the running point, except in self-refresh. A
-REFPB pays one unit and a REFAB eight. The interval timer is cleared at SRE and
-at SRX, so the partial interval at entry is dropped and the debt is carried
-unchanged through self-refresh and self-refresh power-down. ``set_refresh`` gives the rate code, the postpone and pull-in limits
-and a slack. The slack (1 unit by default) allows for the phase difference
-between the model's timer and the controller's. A debt above the postpone limit
-plus the slack, or below minus the pull-in limit minus the slack, is reported
-once per excursion. A reset of the DRAM stops the count.
+REFPB costs one unit and a REFAB eight, but a refresh earns no credit below
+the pull-in limit, so the debt becomes max(debt - cost, min(debt, -PULLIN)).
+The interval timer is cleared at SRE and at SRX, so the partial interval at
+entry is dropped and the debt is carried unchanged through self-refresh and
+self-refresh power-down. ``set_refresh`` gives the rate code, the postpone and
+pull-in limits and a slack. The slack (1 unit by default) allows for the phase
+difference between the model's timer and the controller's. A debt above the
+postpone limit plus the slack, or below minus the pull-in limit minus the
+slack, is reported once per excursion. A refresh that would have taken the
+debt below minus the pull-in limit minus the slack by its full cost is
+reported, unless the SRX-to-SRE rule of interface specification section 4.2
+still needs it (a REFAB, or a REFPB to a bank not yet refreshed since the last
+SRX). A reset of the DRAM stops the count.
 ``clear_debt_extremes`` starts a new record of the highest and lowest debt,
 which are read from ``debt_max`` and ``debt_min``.
 
