@@ -207,7 +207,8 @@ or unit run without failing it.
 | Gate-level simulation | `make gl-sim` is not run in CI because its build takes about 24 minutes and 5 GB on the shared machine. More than half of the Verilator time is spent inlining the 188,000 cell instances, and one build was stopped by the kernel when the shared machine ran out of memory. Verilator models the netlist in two states with every flop started at a random value, and the library's flop tables are replaced by plain flop models, so unknown values are checked only by `make gl-reset` |
 | Scheduler waits | An urgent entry of the other direction waits while an aged entry holds the mode, as the interface specification, section 5, states. The bounds of section 5.1 are derived, and they lie far above the waits measured, because each slot term takes every loss and turn of the pass turn at the longest gap of a timing rule (the longest count of `make top-starve` is 607 cycles against B_O = 31,021). At x4 (except at point 0 in all-bank mode), at x2 at points 2 and 3, and at x1 at point 3 in per-bank mode, the derivation gives no bound, because a refresh of the bank in use clears its losses and can come back before the worst slot waits of an ACT and a column command have passed. The scheduler wait checker asserts nothing at those settings, which `refresh_reads`, `fw_mr_x4`, `dvfs_corner` and `dvfs_stress` reach, and reports their longest counts, at most 425 cycles (`make top-fw_mr_x4`, interface specification, section 5.1). The scheduler unit test no longer runs the wait assertions, which need the block's timing set and firmware command, and keeps its own bounds on its bank model. The pipeline model checks the slot arbiter's pass turn (code review C15) with a limit of two losses where the RTL uses four. The pass turn ends when its holder's command is chosen, not when it reaches the command bus, so a chosen ACT that the issue stage then drops still ends it, and a bank whose ACT is replaced by one to another row keeps its count of losses. The bank unit's pass-turn case meets neither. These are bounds and waits of the scheduler's choice of order, measured with every read checked against the reference model, and the longest wait measured at a setting without a bound is 425 cycles (`make top-fw_mr_x4`, 370 over the cases of `make regress`, interface specification, section 5.1), so none of them is a known hang or a corruption |
 | Late bank candidate | A candidate that changes in the cycle before a due row-hit read delays it by two cycles (24 CK instead of 16). The arbiter picks the column command in one cycle and the issue stage sends it in the next only if the bank's candidate still has the same queue index, so the read is picked again a cycle later. The scheduler changes a kept row-hit candidate only for an entry over the age cap of the other direction (interface specification, section 5), and the logs of `util_rd`, `util_mix`, `util_seq`, `random`, `refresh_reads`, `same_address`, `rmw_one_bank`, `starve` and `dvfs_stress` did not change when the issue stage was made to take the candidate of the issue cycle. That change cost the bank unit's synthesis 110 ps of setup slack (+140.4 ps to +29.6 ps, `make synth LX_UNIT=lx_bank_flat`), so it was not taken. The bank unit test, whose candidate model ranks again every cycle, measures its row-hit gaps only after twice the age cap. This is a delay with a bound of two cycles, after which the read issues with its own data, so it is neither a hang nor a corruption |
+| Per-bank round across a self-refresh exit | The per-bank round is not restarted at SRX. When traffic left a round partly done before self-refresh, the refresh that the SRX-to-SRE rule needs before an idle self-refresh entry can take up to 15 REFPB instead of 8, because the new round may refresh the banks already refreshed since the SRX first. Every one of them is issued at once whatever the debt, and earns no credit below the pull-in limit. The refresh unit test's per-bank rule cases start from an aligned round. This only delays an idle self-refresh entry, and each refresh meets its timing rules, so it is neither a hang nor a corruption |
 | Refresh margin at x4 | The urgency margin of section 6.1 is 14 units at x4 and 3200 MT/s and 19 at x4 and 400 MT/s, so little or no postponement is left at x4 unless POSTPONE is raised. The margin also counts a change's self-refresh exit, which the catch-up already covers. Refresh is still issued before its limit at every rate, and only the room to postpone it shrinks. POSTPONE is a setting that firmware chooses against the margins that section 6.1 states, so this is neither a hang nor a corruption |
 | Unbounded waits in a change | The leader's waits for the follower's park and done are bounded by TO_PEER, but a TO_PEER of zero never expires, as the specification states. The sequence steps have no timeout of their own, and `a_step_bound` in the sequencer checker catches a stalled step in simulation only. A TO_PEER of zero is a setting that firmware chooses and the interface specification, section 8.1, states, and any other value bounds the wait. The sequence steps wait only for the controller's own commands and refresh, whose gaps the table timings set. The refresh that the SRX-to-SRE rule needs is raised in the catch-up whatever the debt (interface specification, section 6.1), so the catch-up no longer waits for the debt to rise after a self-refresh exit, and `a_step_bound` held in every change of every test. The change requested at PULLIN 5 with the legal extreme tables, where the old wait tripped it, is not reproduced by a test; `dvfs_overhead` runs PULLIN 5 with the team's tables. No hang is known, and these waits only hold traffic back, so they corrupt no data |
-| Test limits | `dvfs_park_abort` accepts an SRE after the abort as the parking step if it reaches the pins within the follower's measured reaction time plus one cycle, so it is loose by up to that time (12 cycles on its seed), and its seed meets only two such cases. `fw_mr_x4` treats a firmware MR command as hung after 20,000 cycles, a limit of the testbench because the specification gives none. The interrupt pins are checked through reset only in `power_reset`. The change-refresh monitor cannot judge a change that ends before its PREA, such as an abort in the drain, and its window could open a cycle before the change if backpressure held every ready low by chance. These are limits of the testbench's checks, not behaviour of the design, and none of them is a hang or a corruption. The slowest firmware MR command of `fw_mr_x4` ends 204 cycles after GO, far inside its limit (`make top-fw_mr_x4`) |
+| Test limits | `dvfs_park_abort` accepts an SRE after the abort as the parking step if it reaches the pins within the follower's measured reaction time plus one cycle, so it is loose by up to that time (12 cycles on its seed), and its seed meets only two such cases. `fw_mr_x4` treats a firmware MR command as hung after 20,000 cycles, a limit of the testbench because the specification gives none. The interrupt pins are checked through reset only in `power_reset`. The change-refresh monitor cannot judge a change that ends before its PREA, such as an abort in the drain, and its window could open a cycle before the change if backpressure held every ready low by chance. In the sequencer unit test two reset scenarios clear the follower's error count without checking it, and a joint initialization checks the environments' error counts only at the next change. In the top-level testbench the debt check starts in the same edge that restarts the models' debt count, so a bring-up at a lower PULLIN than the debt just before it could report a false excursion, which `dvfs_overhead` avoids by restarting the count before the reset. These are limits of the testbench's checks, not behaviour of the design, and none of them is a hang or a corruption. The slowest firmware MR command of `fw_mr_x4` ends 204 cycles after GO, far inside its limit (`make top-fw_mr_x4`) |
 | Mutant table | The old text of M14 is on two lines of `rtl/lx_fsc_chg.sv`, so `run.sh` applies that row only at its own line number and reports an error once an edit moves it. Rows with unique text are found again by their text, nearest line first. The mutant script is not part of the design, so this is neither a hang nor a corruption |
