@@ -30,10 +30,12 @@ module lx_change_refresh_mon
   // The channel model's interval timer may lag the controller's by one unit
   localparam int DEBT_SLACK = 1;
 
-  // First cycle in which the controller can act on a request, counted from
-  // the first edge that samples it high. dvfs_req_i is taken at the edge after
-  // its two synchronizer flops, and the synchronous peer_req at that edge.
-  localparam int REQ_DELAY = 3;
+  // First cycle in which admission can have stopped, counted from the first
+  // edge that samples the request high (interface specification, section
+  // 9.2, step 1). A window opened earlier, by backpressure that happens to
+  // hold every ready low, would take a refresh taken just before the start
+  // for one issued in the change.
+  localparam int REQ_DELAY = 4;
   localparam int PEER_DELAY = 1;
 
   // A refresh taken before the change started reaches the pins up to one

@@ -170,7 +170,7 @@ made on earlier revisions and are listed in the known issues.
 | Sequential streams | at least 90 % | 99.0 % | `make top-util_seq` |
 | Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 8.0 to 17.8 cycles on seed 35, at most 18.2 over seeds 1 to 6 | `make top-dvfs_overhead` |
 | Controller overhead of an idle change with the debt at the pull-in limit, from self-refresh and right after another change | at most 64 cycles | 16.0 to 24.8 cycles on seed 35 | `make top-dvfs_overhead` |
-| 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,981 and 29,657 reads, 29,204 and 29,066 writes checked on the two instances, no error, and no refresh in a change that the specification does not allow | `make top-dvfs_1000` (a case of `make regress` in CI) |
+| 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,762 and 29,897 reads, 29,379 and 29,302 writes checked on the two instances, no error, and no refresh in a change that the specification does not allow | `make top-dvfs_1000` (a case of `make regress` in CI) |
 | Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | on revision 3deb784: 3,294 cells, +594.4 ps setup, +1.0 ps hold, 7,221 um, 0 violations, 16 min at a peak of 1.8 GB | `make pnr PNR_UNITS=lx_refresh_flat` |
 | Layout of `lx_fsc`, same figures | no negative slack, no DRC | on revision 3deb784: 4,656 cells, +337.3 ps setup, +2.9 ps hold, 15,415 um, 0 violations, 24 min at a peak of 2.4 GB | `make pnr PNR_UNITS=lx_fsc_flat` |
 | Slack of the DVFS request and point inputs against their half-period bound, worst over both corners | 0 ps or more | on revision 3deb784: +1,176.6 ps in the layout of `lx_fsc`, +1,208.4 ps after `make synth` of the whole block | `make pnr PNR_UNITS=lx_fsc_flat`, `make synth` |
@@ -185,9 +185,9 @@ made on earlier revisions and are listed in the known issues.
 | Port reorder-buffer proof, 4 slots, 2 IDs | unbounded, or a stated depth | PASS, unbounded by induction over 4 steps, in 26 s. The cover run takes 6 s and reaches a beat of the later visit after every slot has been allocated twice at step 10 | `make formal-axi_port` |
 | Netlist started from X in Icarus, `rst_n` low for two cycles, on 3deb784 | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported. A copy of the netlist of db21ed1 whose flop of `pmic_vsel_o[0]` takes its own output as its D input, so that reset never reaches it, failed with 400 unknown samples (not repeated on 3deb784) | `make gl-reset`, and the copy with `GL_NETLIST` |
 | Netlist in Verilator with the platform's cell models, both instances, `random` test, seed 11, 60 bursts per port, 3200 MT/s, refresh on, on 3deb784 | test passes with reads checked and at least one refresh | passed. 84 reads and 96 writes checked on the leader, 87 and 93 on the follower, 15 and 18 refreshes, no unknown data. The target took about 22 minutes with four jobs beside two top-level builds. A copy of the netlist of db21ed1 with the D input of the flop of `phy_rddata` bit 77 tied low failed with 27 read-data errors (not repeated on 3deb784) | `make gl-sim`, and the copy with `GL_NETLIST` |
-| Line coverage of the shipped RTL over the unit tests and the top-level tests | at least 90 % | 99.0 % of 628 line points | `make coverage` |
-| Branch coverage, same runs | at least 90 % | 99.0 % of 932 branch points | `make coverage` |
-| Cover points hit, same runs | every one | 193 of 193 | `make coverage` |
+| Line coverage of the shipped RTL over the unit tests and the top-level tests | at least 90 % | 99.0 % of 631 line points | `make coverage` |
+| Branch coverage, same runs | at least 90 % | 99.0 % of 944 branch points | `make coverage` |
+| Cover points hit, same runs | every one | 195 of 195 | `make coverage` |
 
 The utilization is the share of CK with read or write data on the data bus at
 the PHY pins over a 12,000-cycle window after warm-up. The synthesis figures
@@ -210,5 +210,5 @@ or unit run without failing it.
 | Per-bank round across a self-refresh exit | The per-bank round is not restarted at SRX. When traffic left a round partly done before self-refresh, the refresh that the SRX-to-SRE rule needs before an idle self-refresh entry can take up to 15 REFPB instead of 8, because the new round may refresh the banks already refreshed since the SRX first. Every one of them is issued at once whatever the debt, and earns no credit below the pull-in limit. The refresh unit test's per-bank rule cases start from an aligned round. This only delays an idle self-refresh entry, and each refresh meets its timing rules, so it is neither a hang nor a corruption |
 | Refresh margin at x4 | The urgency margin of section 6.1 is 14 units at x4 and 3200 MT/s and 19 at x4 and 400 MT/s, so little or no postponement is left at x4 unless POSTPONE is raised. The margin also counts a change's self-refresh exit, which the catch-up already covers. Refresh is still issued before its limit at every rate, and only the room to postpone it shrinks. POSTPONE is a setting that firmware chooses against the margins that section 6.1 states, so this is neither a hang nor a corruption |
 | Unbounded waits in a change | The leader's waits for the follower's park and done are bounded by TO_PEER, but a TO_PEER of zero never expires, as the specification states. The sequence steps have no timeout of their own, and `a_step_bound` in the sequencer checker catches a stalled step in simulation only. A TO_PEER of zero is a setting that firmware chooses and the interface specification, section 8.1, states, and any other value bounds the wait. The sequence steps wait only for the controller's own commands and refresh, whose gaps the table timings set. The refresh that the SRX-to-SRE rule needs is raised in the catch-up whatever the debt (interface specification, section 6.1), so the catch-up no longer waits for the debt to rise after a self-refresh exit, and `a_step_bound` held in every change of every test. The change requested at PULLIN 5 with the legal extreme tables, where the old wait tripped it, is not reproduced by a test; `dvfs_overhead` runs PULLIN 5 with the team's tables. No hang is known, and these waits only hold traffic back, so they corrupt no data |
-| Test limits | `dvfs_park_abort` accepts an SRE after the abort as the parking step if it reaches the pins within the follower's measured reaction time plus one cycle, so it is loose by up to that time (12 cycles on its seed), and its seed meets only two such cases. `fw_mr_x4` treats a firmware MR command as hung after 20,000 cycles, a limit of the testbench because the specification gives none. The interrupt pins are checked through reset only in `power_reset`. The change-refresh monitor cannot judge a change that ends before its PREA, such as an abort in the drain, and its window could open a cycle before the change if backpressure held every ready low by chance. In the sequencer unit test two reset scenarios clear the follower's error count without checking it, and a joint initialization checks the environments' error counts only at the next change. In the top-level testbench the debt check starts in the same edge that restarts the models' debt count, so a bring-up at a lower PULLIN than the debt just before it could report a false excursion, which `dvfs_overhead` avoids by restarting the count before the reset. These are limits of the testbench's checks, not behaviour of the design, and none of them is a hang or a corruption. The slowest firmware MR command of `fw_mr_x4` ends 204 cycles after GO, far inside its limit (`make top-fw_mr_x4`) |
+| Test limits | `dvfs_park_abort` accepts an SRE after the abort as the parking step if it reaches the pins within the follower's measured reaction time plus one cycle, so it is loose by up to that time (12 cycles on its seed), and its seed meets only two such cases. `fw_mr_x4` treats a firmware MR command as hung after 20,000 cycles, a limit of the testbench because the specification gives none. The interrupt pins are checked through reset only in `power_reset`. The change-refresh monitor cannot judge a change that ends before its PREA, such as an abort in the drain, and its window could still open a cycle before the change when the request's synchronizer resolves a cycle late and backpressure holds every ready low by chance. In the sequencer unit test two reset scenarios clear the follower's error count without checking it, and a joint initialization checks the environments' error counts only at the next change. In the top-level testbench the debt check starts in the same edge that restarts the models' debt count, so a bring-up at a lower PULLIN than the debt just before it could report a false excursion, which `dvfs_overhead` avoids by restarting the count before the reset. These are limits of the testbench's checks, not behaviour of the design, and none of them is a hang or a corruption. The slowest firmware MR command of `fw_mr_x4` ends 204 cycles after GO, far inside its limit (`make top-fw_mr_x4`) |
 | Mutant table | The old text of M14 is on two lines of `rtl/lx_fsc_chg.sv`, so `run.sh` applies that row only at its own line number and reports an error once an edit moves it. Rows with unique text are found again by their text, nearest line first. The mutant script is not part of the design, so this is neither a hang nor a corruption |
