@@ -174,9 +174,9 @@ made on earlier revisions and are listed in the known issues.
 | Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | on revision 3deb784: 3,294 cells, +594.4 ps setup, +1.0 ps hold, 7,221 um, 0 violations, 16 min at a peak of 1.8 GB | `make pnr PNR_UNITS=lx_refresh_flat` |
 | Layout of `lx_fsc`, same figures | no negative slack, no DRC | on revision 3deb784: 4,656 cells, +337.3 ps setup, +2.9 ps hold, 15,415 um, 0 violations, 24 min at a peak of 2.4 GB | `make pnr PNR_UNITS=lx_fsc_flat` |
 | Slack of the DVFS request and point inputs against their half-period bound, worst over both corners | 0 ps or more | on revision 3deb784: +1,176.6 ps in the layout of `lx_fsc`, +1,208.4 ps after `make synth` of the whole block | `make pnr PNR_UNITS=lx_fsc_flat`, `make synth` |
-| Layout of `lx_phyif`, same figures | no negative slack, no DRC | on an earlier revision with the earlier input delays: 19,243 cells, +414.8 ps setup, +11.6 ps hold, 74,414 um, 0 violations (before the reset register) | `make pnr PNR_UNITS=lx_phyif_flat` |
+| Layout of `lx_phyif`, same figures | no negative slack, no DRC | on a revision before aa7f020 (the commit that recorded it), with the earlier input delays: 19,243 cells, +414.8 ps setup, +11.6 ps hold, 74,414 um, 0 violations (before the reset register) | `make pnr PNR_UNITS=lx_phyif_flat` |
 | Layout of one `lx_axi_port`, same figures | no negative slack, no DRC | on b5640e3: 19,625 cells with 4 macros, +392.7 ps setup, +4.6 ps hold, 108,652 um, 0 violations, 48 min at a peak of 7.0 GB | `make pnr PNR_UNITS=lx_axi_port_flat` |
-| Layout of `lx_optab`, same figures | no negative slack, no DRC | on the revision before the clock-wait table fields: 32,269 cells, +42.5 ps setup, +2.8 ps hold, 162,060 um, 0 violations, 171 min at a peak of 10.1 GB | `make pnr PNR_UNITS=lx_optab_flat` |
+| Layout of `lx_optab`, same figures | no negative slack, no DRC | on a revision before a882cbf (the commit that recorded it), before the clock-wait table fields: 32,269 cells, +42.5 ps setup, +2.8 ps hold, 162,060 um, 0 violations, 171 min at a peak of 10.1 GB | `make pnr PNR_UNITS=lx_optab_flat` |
 | Layout of `lx_bank`, same figures | no negative slack, no DRC | on 77af6f4: 25,482 cells, +53.6 ps setup, +6.8 ps hold, 115,910 um, 0 violations, 48 min at a peak of 9.0 GB | `make pnr PNR_UNITS=lx_bank_flat` |
 | Layout of `lx_sched` at half depth, same figures | no negative slack, no DRC | on a32a77a: 22,322 cells, +224.0 ps setup, +3.0 ps hold, 198,670 um, 0 violations, 89 min at a peak of 8.9 GB | `make pnr PNR_UNITS=lx_sched_reduced_flat` |
 | Cells after synthesis of the whole block, on revision 3deb784 | none | 187,905 with 12 `fakeregfile_64x64` macros and one reset flop in each unit (about 21 minutes beside two layouts) | `make synth` |
