@@ -871,7 +871,6 @@ module lx_chan_model
   // reported, unless the SRX-to-SRE rule needs it.
   function automatic void pay_refresh(int paid);
     bit rule_needs;
-    int floor_debt;
     if (!refresh_on) return;
 
     // Refresh owed since the last SRX
@@ -888,8 +887,7 @@ module lx_chan_model
     if (refresh_debt - paid < -ref_pullin - ref_slack && !rule_needs)
       report($sformatf(
              "refresh at debt %0d pulled in past the limit -%0d", refresh_debt, ref_pullin));
-    floor_debt   = (refresh_debt < -ref_pullin) ? refresh_debt : -ref_pullin;
-    refresh_debt = (refresh_debt - paid > floor_debt) ? refresh_debt - paid : floor_debt;
+    refresh_debt = debt_after_refresh(refresh_debt, paid, ref_pullin);
     note_debt();
     check_debt();
   endfunction

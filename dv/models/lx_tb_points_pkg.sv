@@ -244,6 +244,14 @@ package lx_tb_points_pkg;
     return tim_reg(point, TIX_REFI) >> shift;
   endfunction
 
+  // Debt after a refresh of cost units. It pays its cost, but earns no credit
+  // below the pull-in limit.
+  function automatic int debt_after_refresh(int debt, int cost, int pullin);
+    int floor_debt;
+    floor_debt = (debt < -pullin) ? debt : -pullin;
+    return (debt - cost > floor_debt) ? debt - cost : floor_debt;
+  endfunction
+
   // Urgency margin M in units, from the longest command sequence that can
   // stand before an urgent refresh
   function automatic int refresh_margin(int point, int rate);

@@ -112,13 +112,6 @@ module lx_change_refresh_mon
     return sr_exited && !refab_since_srx && refpb_since_srx != '1;
   endfunction
 
-  // A refresh earns no credit below the pull-in limit
-  function automatic int debt_after(int debt, int cost);
-    int floor_debt;
-    floor_debt = (debt < -pullin) ? debt : -pullin;
-    return (debt - cost > floor_debt) ? debt - cost : floor_debt;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Window
   // ---------------------------------------------------------------------------
@@ -213,11 +206,11 @@ module lx_change_refresh_mon
         CMD_SRE:  if (state == WINDOW_OPEN) entered_sr = 1'b1;
         CMD_REFPB: begin
           refpb_since_srx[phy_cmd_bank[phase]] = 1'b1;
-          debt = debt_after(debt, 1);
+          debt = debt_after_refresh(debt, 1, pullin);
         end
         CMD_REFAB: begin
           refab_since_srx = 1'b1;
-          debt = debt_after(debt, NUM_BANKS);
+          debt = debt_after_refresh(debt, NUM_BANKS, pullin);
         end
         CMD_SRX: begin
           sr_exited       = 1'b1;
