@@ -296,21 +296,18 @@ module lx_bank
 
   // A column command issues only while its entry is still the bank's
   // candidate, because the scheduler retires exactly the presented entry.
-  logic              win_cand_valid;
-  logic [QIDX_W-1:0] win_cand_qidx;
+  // The candidates arrive late in the cycle, so every bank's is compared with
+  // the chosen entry, and the comparison of the winning bank is taken last.
+  // At most one bank wins.
+  logic [NUM_BANKS-1:0] cand_same;
 
   always_comb begin
-    win_cand_valid = 1'b0;
-    win_cand_qidx  = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (long_win_q[b]) begin
-        win_cand_valid = cand.cand_valid[b];
-        win_cand_qidx  = cand.best[b].qidx;
-      end
+      cand_same[b] = cand.cand_valid[b] && cand.best[b].qidx == bank_qidx_q;
     end
   end
 
-  assign cand_live = win_cand_valid && (win_cand_qidx == bank_qidx_q);
+  assign cand_live = |(long_win_q[NUM_BANKS-1:0] & cand_same);
 
   lx_bank_issue u_issue (
       .clk               (clk),

@@ -159,7 +159,7 @@ module lx_bank_issue
   logic chan_short_live;
 
   assign chan_long_live = seq_req && seq_cmd == chan_long_q.cmd && seq_mr_addr == chan_long_q.mr_addr
-                          && (seq_cmd == CMD_MRR || seq_mr_data == chan_long_q.mr_data)
+                          && (chan_long_q.cmd == CMD_MRR || seq_mr_data == chan_long_q.mr_data)
                           && seq_switch == chan_long_switch_q;
 
   always_comb begin
@@ -174,11 +174,21 @@ module lx_bank_issue
     end
   end
 
+  // The requests and candidates of this cycle come from other units late in
+  // the cycle, so the state checks leave them out and the decisions below
+  // take them last. At most one of the bank bits and the channel bit of each
+  // choice is set. The kept nets stop synthesis from merging the request
+  // checks back into the state checks.
+  (* keep *) logic long_live;
+  (* keep *) logic short_live;
+
+  assign long_live  = long_win_q[CHAN] ? chan_long_live : !long_is_col || cand_live;
+  assign short_live = !short_win_q[CHAN] || chan_short_live;
+
   always_comb begin
-    long_state_ok = long_win_q[CHAN] && all_closed && chan_long_live;
+    long_state_ok = long_win_q[CHAN] && all_closed;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (long_win_q[b])
-        long_state_ok = long_is_act ? !open[b] : open[b] && (!long_is_col || cand_live);
+      if (long_win_q[b]) long_state_ok = long_is_act ? !open[b] : open[b];
     end
   end
 
@@ -189,10 +199,10 @@ module lx_bank_issue
       if (short_win_q[b]) short_state_ok = open[b];
     end
     if (short_win_q[CHAN]) begin
-      if (chan_short_hot_q[CMD_REFPB]) short_state_ok = !open[chan_short_bank_q] && chan_short_live;
+      if (chan_short_hot_q[CMD_REFPB]) short_state_ok = !open[chan_short_bank_q];
       else if (chan_short_hot_q[CMD_REFAB] || chan_short_hot_q[CMD_SRE]) begin
-        short_state_ok = all_closed && chan_short_live;
-      end else short_state_ok = chan_short_live;
+        short_state_ok = all_closed;
+      end else short_state_ok = 1'b1;
 
       if (chan_short_hot_q[CMD_PDE]) short_pwr_ok = pwr_state == PWR_ACTIVE || pwr_state == PWR_SR;
       else if (chan_short_hot_q[CMD_PDX])
@@ -238,7 +248,8 @@ module lx_bank_issue
   end
 
   // The gates only turn on later in a cycle, so phase 3 says whether a
-  // command can issue at all and the lowest set bit is its phase.
+  // command can issue at all and the lowest set bit is its phase. These
+  // leave out this cycle's requests.
   logic                  long_can;
   logic                  short_can;
   logic [NUM_PHASES-1:0] long_at;
@@ -291,11 +302,24 @@ module lx_bank_issue
 
   // On a clash the four-CK command keeps its slot, except against urgent
   // refresh and sequence commands, which move it later in the cycle or out.
-  assign short_leads = short_can && short_priority_q;
-  assign long_valid  = long_can && (!short_can || !short_priority_q || |long_fit);
-  assign short_valid = short_can && (!long_can || short_priority_q || pair_fits);
-  assign long_phase  = short_leads ? long_fit_at : long_at;
-  assign short_phase = short_at;
+  // Each command's decision is formed for both outcomes of the other's
+  // request check, alone when the other cannot issue and paired when it can,
+  // and the request checks choose last.
+  (* keep *) logic long_alone;
+  (* keep *) logic long_paired;
+  (* keep *) logic short_alone;
+  (* keep *) logic short_paired;
+
+  assign long_alone   = long_can;
+  assign long_paired  = long_can && (!short_can || !short_priority_q || |long_fit);
+  assign short_alone  = short_can;
+  assign short_paired = short_can && (!long_can || short_priority_q || pair_fits);
+
+  assign short_leads  = short_live && short_can && short_priority_q;
+  assign long_valid   = long_live && (short_live ? long_paired : long_alone);
+  assign short_valid  = short_live && (long_live ? short_paired : short_alone);
+  assign long_phase   = short_leads ? long_fit_at : long_at;
+  assign short_phase  = short_at;
 
   // ---------------------------------------------------------------------------
   // Decisions
@@ -309,10 +333,43 @@ module lx_bank_issue
     end
   end
 
-  assign seq_ack   = (long_valid && long_win_q[CHAN])
-                     || (short_valid && short_win_q[CHAN] && chan_short_seq_q);
-  assign ref_ack = short_valid && short_win_q[CHAN] && chan_short_ref_q;
-  assign col_valid = long_valid && long_is_col && !long_win_q[CHAN];
+  // The acknowledgements and the column issue leave the unit in this cycle,
+  // so each is chosen from its four outcomes by the two request checks.
+  logic long_seq;
+  logic short_seq;
+  logic short_ref;
+  logic long_col;
+
+  assign long_seq  = long_win_q[CHAN];
+  assign short_seq = short_win_q[CHAN] && chan_short_seq_q;
+  assign short_ref = short_win_q[CHAN] && chan_short_ref_q;
+  assign long_col  = long_is_col && !long_win_q[CHAN];
+
+  always_comb begin
+    case ({long_live, short_live})
+      2'b11: begin
+        seq_ack   = (long_seq && long_paired) || (short_seq && short_paired);
+        ref_ack   = short_ref && short_paired;
+        col_valid = long_col && long_paired;
+      end
+      2'b10: begin
+        seq_ack   = long_seq && long_alone;
+        ref_ack   = 1'b0;
+        col_valid = long_col && long_alone;
+      end
+      2'b01: begin
+        seq_ack   = short_seq && short_alone;
+        ref_ack   = short_ref && short_alone;
+        col_valid = 1'b0;
+      end
+      default: begin
+        seq_ack   = 1'b0;
+        ref_ack   = 1'b0;
+        col_valid = 1'b0;
+      end
+    endcase
+  end
+
   assign col_qidx = long_qidx;
 
   // ---------------------------------------------------------------------------
