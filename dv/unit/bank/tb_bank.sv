@@ -294,6 +294,10 @@ module tb_bank;
   bit       [ROW_MAX_W-1:0] seq_row    [NUM_BANKS];
   bit       [   CCOL_W-1:0] seq_ccol   [NUM_BANKS];
 
+  // Candidates withdrawn for a cycle. Only the valid bit drops, so the fields
+  // still name the entry the bank unit may have chosen.
+  bit       [NUM_BANKS-1:0] cand_drop;
+
   function automatic int count_entries();
     int n;
     n = 0;
@@ -412,7 +416,7 @@ module tb_bank;
       end
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      cand.cand_valid[b] <= stage_valid[b];
+      cand.cand_valid[b] <= stage_valid[b] && !cand_drop[b];
       cand.best[b]       <= stage_best[b];
       stage_valid[b] = next_valid[b];
       stage_best[b]  = next_best[b];
@@ -796,6 +800,9 @@ module tb_bank;
       q = int'(cand.issue_qidx);
       `FAIL_IF(!entry[q].valid, $sformatf("entry %0d issued while free (issued twice?)", q))
       if (entry[q].valid) begin
+        `FAIL_IF(!cand.cand_valid[entry[q].bank] || cand.best[entry[q].bank].qidx != QIDX_W'(q),
+                 $sformatf("entry %0d issued while not the candidate of bank %0d", q,
+                           entry[q].bank))
         expect_col     = 1;
         expect_entry   = entry[q];
         entry[q].valid = 1'b0;
@@ -898,6 +905,7 @@ module tb_bank;
   int        seq_gap;
   bit        seq_back_to_back;
   int        seq_withdrawn;
+  bit        seq_withdraw;
 
   task automatic push_seq(input lx_cmd_e c);
     seq_list.push_back('{c, MR_W'($urandom_range(255)), MR_W'($urandom_range(255)), 1'b0});
@@ -909,6 +917,13 @@ module tb_bank;
   endtask
 
   task automatic run_seq(input bit acked);
+    if (seq_withdraw) begin
+      seq.cmd_req    <= 1'b0;
+      seq.cmd_switch <= 1'b0;
+      seq_withdraw = 0;
+      seq_wait     = 0;
+      return;
+    end
     if (seq_withdrawn > 0) begin
       seq_withdrawn--;
       if (seq_withdrawn == 0) seq.cmd_req <= 1'b1;
@@ -997,6 +1012,8 @@ module tb_bank;
     ref_withdraw    = 0;
     seq_gap         = 0;
     seq_withdrawn   = 0;
+    seq_withdraw    = 0;
+    cand_drop       = '0;
     last_pre_time   = -1000;
 
     cand.cand_valid      <= '0;
@@ -1670,6 +1687,7 @@ module tb_bank;
   endtask
 
   `include "bank_passturn.svh"
+  `include "bank_withdrawn.svh"
 
   // ---------------------------------------------------------------------------
   // Main
@@ -1713,6 +1731,7 @@ module tb_bank;
     phase_switch_window();
     phase_refresh_withdrawn();
     phase_pass_turn();
+    phase_withdrawn();
 
     $display("commands: ACT %0d RD %0d WR %0d PRE %0d PREA %0d REFPB %0d REFAB %0d MRW %0d MRR %0d",
              n_cmd[CMD_ACT], n_cmd[CMD_RD], n_cmd[CMD_WR], n_cmd[CMD_PRE], n_cmd[CMD_PREA],
