@@ -446,3 +446,9 @@ the sign-off runs. The findings are listed below.
      - A half-period maximum delay from the port without clock latency on both inputs, and no hold check. The PMIC and clock-controller answers stay false paths
      - ``make synth`` and the sequencer's layout report the slack of these inputs per corner, and ``syn/pnr_check.py`` fails a unit whose report is missing or negative
      - Closed
+   * - RL7
+     - The layout of the bank machines missed setup by 4.1 ps at the slow corner, from the sequencer's command inputs through the check that the request still stands, the state checks and the clash decision to ``cmd_ack``. A path from a unit's input to its output has the period less both port budgets, the setup uncertainty and the clock insertion delay
+     - Moderate
+     - The issue stage forms its state checks and both outcomes of each clash without this cycle's requests and candidates, and the request checks choose last. Each bank's candidate is compared with the chosen entry before the winner's comparison is taken. The behaviour is unchanged
+     - A Yosys equivalence proof of ``lx_bank_flat`` before and after (a copy with the candidate's valid bit left out is not proven), the bank unit test and ``make top`` as before, and ``make pnr`` of the bank machines (figures in the README)
+     - Closed

@@ -96,28 +96,36 @@ checked there at the full size as well.
 
 The block is about 200,000 cells, far past what the flow lays out on one
 machine here, so `make pnr` lays out each unit on its own from one
-`syn/config.mk` and one `syn/lx_dmc.sdc`. A hand-written wrapper in `syn/`
-turns each unit's interface ports into flat ports. The units are laid out in
-order of size: refresh, sequencer, PHY interface, one AXI port (the three are
-identical), tables, bank machines and scheduler. The scheduler is past 40,000
-cells, so it is laid out at half depth (16 entries, `syn/lx_sched_reduced_flat.sv`),
-and the full-depth unit is timed by `make synth` only. The sequencer's core is
-set to 20 % utilization, because its pins do not fit the perimeter of a 45 %
-core. The bank machines and the half-depth scheduler are laid out at 30 %
-utilization with a placement density of 0.40, because their detailed routing
-did not finish at 45 %. The flow repairs hold only before detailed routing,
-which then takes up to 18.3 ps of hold from a path. Hold is therefore repaired
-to a margin of 20 ps in the AXI port and 10 ps in the bank machines. A 30 ps
-margin in the AXI port stopped clock tree synthesis at the flow's limit of
-3,656 hold buffers. `NUM_CORES` on the make command line sets the flow's
-threads (4 by default).
+`syn/config.mk` and one `syn/lx_dmc.sdc`, one after another, and then checks
+the figures of all of them with `syn/pnr_check.py`. A hand-written wrapper in
+`syn/` turns each unit's interface ports into flat ports. The units are laid
+out in order of size: refresh, sequencer, PHY interface, one AXI port (the
+three are identical), tables, bank machines and scheduler. The scheduler is
+past 40,000 cells, so it is laid out at half depth (16 entries,
+`syn/lx_sched_reduced_flat.sv`), and the full-depth unit is timed by
+`make synth` only. So is the top level's own logic, its reset register and the
+gates that hold the outputs in reset.
+
+The sequencer's core is set to 20 % utilization, because its pins do not fit
+the perimeter of a 45 % core. The bank machines and the half-depth scheduler
+are laid out at 30 % utilization with a placement density of 0.40, because
+their detailed routing did not finish at 45 %. The flow repairs hold only
+before detailed routing, which then takes up to 18.3 ps of hold from a path.
+Hold is therefore repaired to a margin of 20 ps in the AXI port and 10 ps in
+the bank machines. A 30 ps margin in the AXI port stopped clock tree synthesis
+at the flow's limit of 3,656 hold buffers. `NUM_CORES` on the make command
+line sets the flow's threads (4 by default).
 
 Every input is taken to come from a flop on the same clock tree, so its delays
 are counted from the clock at one of the block's own register clock pins,
 which carries the tree's insertion delay at each corner. The maximum is 30 %
 of the period and the minimum 20 ps. Outputs have the same maximum and a
-minimum of 0 ps. A path that crosses units without a flop is timed only by
-`make synth`.
+minimum of 0 ps. A path from a unit's input straight to one of its outputs
+therefore has the period less both budgets, the setup uncertainty and the
+insertion delay, about 600 ps at the slow corner. The bank unit's
+acknowledgements are such paths, so its issue stage takes the checks of this
+cycle's requests last. A path that crosses units without a flop is timed only
+by `make synth`.
 
 The cells of each unit are given below, from a synthesis of its layout wrapper
 (`make synth LX_UNIT=<wrapper>`) and from one hierarchical synthesis of the
