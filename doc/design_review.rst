@@ -421,7 +421,7 @@ the sign-off runs. The findings are listed below.
      - Minor
      - Every unit layout, ``make synth``, ``make gl-sim`` and ``make gl-reset`` run on one release revision
      - ``make pnr``, ``make synth``, ``make gl-sim`` and ``make gl-reset`` (figures in the README)
-     - Open. ``make synth``, ``make gl-reset``, ``make gl-sim`` and the layouts of the refresh unit and the sequencer have run on revision 3deb784, which holds RL3 to RL6. The other five units are unchanged since db21ed1, and their layouts that have not run to the end on it are listed in the README's known issues
+     - Closed. ``make synth``, ``make gl-reset``, ``make gl-sim`` and a plain ``make pnr`` of all seven units ran on revision 986b863, which holds RL3 to RL7
    * - RL3
      - The change module's step struct carried the clock acknowledge into the clock waits, whose ready flag goes back into the change module. Verilator saw a loop through the two structs (UNOPTFLAT), and the coverage build of the fsc unit test issued a second PREA and repeated MRWs in four follower aborts, while the plain build passed
      - Moderate

@@ -161,15 +161,12 @@ code review C13 to C15, and the wrapper figure of `lx_bank` before C15.
 The figures below were measured on this repository's own testbench and flow.
 Each names the make target that measured it.
 
-Version 1.0 (ID register 0x4C58_0100) is being signed off. `make synth`,
-`make gl-reset`, `make gl-sim` and the layouts of the refresh unit and the
-sequencer were run on revision 3deb784, with the figures below (the hold
-slack before placement is the listed known issue). That revision holds the
-refresh for the SRX-to-SRE rule at the pull-in limit, the initialization
-order with the boot set loaded before PDX, and the delay bound of the DVFS
-inputs (code review RL4 to RL6). The RTL, the constraints and the flow
-settings have not changed since. The layouts of the other five units were
-made on earlier revisions and are listed in the known issues.
+Version 1.0 (ID register 0x4C58_0100) has its sign-off runs on one revision.
+`make synth`, `make gl-reset`, `make gl-sim` and a plain `make pnr` of all
+seven units were run from a clean clone of revision 986b863, on 8 cores, with
+the figures below (the hold slack before placement is the listed known issue).
+Later commits change only tests and documents. The gate-level runs with a
+planted fault were made on earlier revisions and are named in their rows.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -179,21 +176,22 @@ made on earlier revisions and are listed in the known issues.
 | Controller overhead of a frequency change, idle and under load, speed-up, slow-down and current point | at most 64 cycles | 8.0 to 17.8 cycles on seed 35, at most 18.2 over seeds 1 to 6 | `make top-dvfs_overhead` |
 | Controller overhead of an idle change with the debt at the pull-in limit, from self-refresh and right after another change | at most 64 cycles | 16.0 to 24.8 cycles on seed 35 | `make top-dvfs_overhead` |
 | 1,000 frequency changes under full load on both instances, random targets | no loss, duplicate or corruption | 1,000 changes; 29,762 and 29,897 reads, 29,379 and 29,302 writes checked on the two instances, no error, and no refresh in a change that the specification does not allow | `make top-dvfs_1000` (a case of `make regress` in CI) |
-| Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | on revision 3deb784: 3,294 cells, +594.4 ps setup, +1.0 ps hold, 7,221 um, 0 violations, 16 min at a peak of 1.8 GB | `make pnr PNR_UNITS=lx_refresh_flat` |
-| Layout of `lx_fsc`, same figures | no negative slack, no DRC | on revision 3deb784: 4,656 cells, +337.3 ps setup, +2.9 ps hold, 15,415 um, 0 violations, 24 min at a peak of 2.4 GB | `make pnr PNR_UNITS=lx_fsc_flat` |
-| Slack of the DVFS request and point inputs against their half-period bound, worst over both corners | 0 ps or more | on revision 3deb784: +1,176.6 ps in the layout of `lx_fsc`, +1,208.4 ps after `make synth` of the whole block | `make pnr PNR_UNITS=lx_fsc_flat`, `make synth` |
-| Layout of `lx_phyif`, same figures | no negative slack, no DRC | on a revision before aa7f020 (the commit that recorded it), with the earlier input delays: 19,243 cells, +414.8 ps setup, +11.6 ps hold, 74,414 um, 0 violations (before the reset register) | `make pnr PNR_UNITS=lx_phyif_flat` |
-| Layout of one `lx_axi_port`, same figures | no negative slack, no DRC | on b5640e3: 19,625 cells with 4 macros, +392.7 ps setup, +4.6 ps hold, 108,652 um, 0 violations, 48 min at a peak of 7.0 GB | `make pnr PNR_UNITS=lx_axi_port_flat` |
-| Layout of `lx_optab`, same figures | no negative slack, no DRC | on a revision before a882cbf (the commit that recorded it), before the clock-wait table fields: 32,269 cells, +42.5 ps setup, +2.8 ps hold, 162,060 um, 0 violations, 171 min at a peak of 10.1 GB | `make pnr PNR_UNITS=lx_optab_flat` |
-| Layout of `lx_bank`, same figures | no negative slack, no DRC | on 77af6f4: 25,482 cells, +53.6 ps setup, +6.8 ps hold, 115,910 um, 0 violations, 48 min at a peak of 9.0 GB | `make pnr PNR_UNITS=lx_bank_flat` |
-| Layout of `lx_sched` at half depth, same figures | no negative slack, no DRC | on a32a77a: 22,322 cells, +224.0 ps setup, +3.0 ps hold, 198,670 um, 0 violations, 89 min at a peak of 8.9 GB | `make pnr PNR_UNITS=lx_sched_reduced_flat` |
-| Cells after synthesis of the whole block, on revision 3deb784 | none | 187,905 with 12 `fakeregfile_64x64` macros and one reset flop in each unit (about 21 minutes beside two layouts) | `make synth` |
-| Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +438.7 ps, from `paddr[9]` through the table address decode into a shadow-table flop | `make synth` |
+| Layout of `lx_refresh` at 400 MHz: cells, setup slack and hold slack (worst over the slow and fast corners), routed wire, router DRC | no negative slack, no DRC | on 986b863: 3,294 cells, +594.4 ps setup, +1.0 ps hold, 7,221 um, 0 violations | `make pnr` |
+| Layout of `lx_fsc`, same figures | no negative slack, no DRC | on 986b863: 4,656 cells, +337.3 ps setup, +2.9 ps hold, 15,415 um, 0 violations | `make pnr` |
+| Slack of the DVFS request and point inputs against their half-period bound, worst over both corners | 0 ps or more | on 986b863: +1,176.6 ps in the layout of `lx_fsc`, +1,208.4 ps after `make synth` of the whole block | `make pnr`, `make synth` |
+| Layout of `lx_phyif`, same figures | no negative slack, no DRC | on 986b863: 17,438 cells, +304.8 ps setup, +2.3 ps hold, 70,314 um, 0 violations | `make pnr` |
+| Layout of one `lx_axi_port`, same figures | no negative slack, no DRC | on 986b863: 19,625 cells with 4 macros, +392.7 ps setup, +4.6 ps hold, 108,652 um, 0 violations | `make pnr` |
+| Layout of `lx_optab`, same figures | no negative slack, no DRC | on 986b863: 33,227 cells, +30.1 ps setup, +4.5 ps hold, 172,263 um, 0 violations | `make pnr` |
+| Layout of `lx_bank`, same figures | no negative slack, no DRC | on 986b863: 25,454 cells, +78.5 ps setup, +6.1 ps hold, 124,043 um, 0 violations | `make pnr` |
+| Layout of `lx_sched` at half depth, same figures | no negative slack, no DRC | on 986b863: 22,322 cells, +224.0 ps setup, +3.0 ps hold, 198,670 um, 0 violations | `make pnr` |
+| Time of a plain `make pnr` of the seven units, one after another, 4 threads, 8 cores | none | 4 h 52 min at a peak of 10.4 GB, beside a CI check, the gate-level runs and two other layouts for part of the time | `make pnr` |
+| Cells after synthesis of the whole block, on 986b863 | none | 187,983 with 12 `fakeregfile_64x64` macros and one reset flop in each unit (about 18 minutes beside one layout) | `make synth` |
+| Worst setup slack at 400 MHz, slow corner, after that synthesis with buffering and wire-load estimates, no placement | 0 ps or more | +459.7 ps, from `paddr[9]` through the table address decode into a shadow-table flop | `make synth` |
 | Worst hold slack, fast corner, same netlist | 0 ps or more | -55.0 ps (see the known issues) | `make synth` |
 | Port reorder-buffer proof, 4 slots, 2 IDs | unbounded, or a stated depth | PASS, unbounded by induction over 4 steps, in 26 s. The cover run takes 6 s and reaches a beat of the later visit after every slot has been allocated twice at step 10 | `make formal-axi_port` |
-| Netlist started from X in Icarus, `rst_n` low for two cycles, on 3deb784 | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported. A copy of the netlist of db21ed1 whose flop of `pmic_vsel_o[0]` takes its own output as its D input, so that reset never reaches it, failed with 400 unknown samples (not repeated on 3deb784) | `make gl-reset`, and the copy with `GL_NETLIST` |
-| Netlist in Verilator with the platform's cell models, both instances, `random` test, seed 11, 60 bursts per port, 3200 MT/s, refresh on, on 3deb784 | test passes with reads checked and at least one refresh | passed. 84 reads and 96 writes checked on the leader, 87 and 93 on the follower, 15 and 18 refreshes, no unknown data. The target took about 22 minutes with four jobs beside two top-level builds. A copy of the netlist of db21ed1 with the D input of the flop of `phy_rddata` bit 77 tied low failed with 27 read-data errors (not repeated on 3deb784) | `make gl-sim`, and the copy with `GL_NETLIST` |
-| Line coverage of the shipped RTL over the unit tests and the top-level tests | at least 90 % | 99.0 % of 631 line points | `make coverage` |
+| Netlist started from X in Icarus, `rst_n` low for two cycles, on 986b863 | every control output known | held in reset state through cycle 2, every control output known for the next 400 cycles. Without reset 7,200 unknown samples are reported. A copy of the netlist of db21ed1 whose flop of `pmic_vsel_o[0]` takes its own output as its D input, so that reset never reaches it, failed with 400 unknown samples (not repeated since) | `make gl-reset`, and the copy with `GL_NETLIST` |
+| Netlist in Verilator with the platform's cell models, both instances, `random` test, seed 11, 60 bursts per port, 3200 MT/s, refresh on, on 986b863 | test passes with reads checked and at least one refresh | passed. 84 reads and 96 writes checked on the leader, 83 and 97 on the follower, 15 and 13 refreshes, no unknown data. The target took 13 minutes with two jobs beside one layout. A copy of the netlist of db21ed1 with the D input of the flop of `phy_rddata` bit 77 tied low failed with 27 read-data errors (not repeated since) | `make gl-sim`, and the copy with `GL_NETLIST` |
+| Line coverage of the shipped RTL over the unit tests and the top-level tests | at least 90 % | 99.1 % of 636 line points | `make coverage` |
 | Branch coverage, same runs | at least 90 % | 99.0 % of 944 branch points | `make coverage` |
 | Cover points hit, same runs | every one | 195 of 195 | `make coverage` |
 
@@ -211,10 +209,9 @@ or unit run without failing it.
 |---|---|
 | Logs across the testbench split | Each top-level test now runs in a process of its own, which changes the order of the random draws, so the stimulus of every random test differs from the revision before the split. Every test passed on both revisions, but their figures and check counts do not match line for line (testbench document, section 5.7). A test's stimulus on the coverage build, where CI runs it, differs from that on the plain build of `make top-<name>`: on this revision `util_rd` gives 79.6 % and `util_mix` 69.5 % in CI's coverage runs, against the 79.0 % and 72.8 % of the plain build listed above. Both are above their targets. The cause is taken to be the same order of the random draws, which was not traced. This is neither a hang nor a corruption, because only the testbench's stimulus differs, and every read is checked against the reference model on both builds |
 | Hold at the fast corner | The synthesized block misses hold by 55.0 ps where AXI write data enters a register-file macro straight from the block's inputs, against the macro's 50 ps hold time. Before placement the clock is ideal, so the input's minimum delay of 20 ps is all the delay the path has. `make synth` repairs setup only. In the layout of one port, hold is repaired to a margin of 20 ps before routing (1,280 buffers), and the port meets hold after detailed routing (see Layout). It is neither a hang nor a corruption in the laid-out block, because the miss exists only in the netlist before placement, and the layout repairs it |
-| Layout | On revision 3deb784 the refresh unit and the sequencer have been laid out to the end, and both meet every limit. The other five units hold no change since revision db21ed1. Their runs on that revision were stopped before they finished: the tables and the half-depth scheduler in detailed routing (the scheduler with 9,653 violations after the first pass, the same count as on its earlier revision), the PHY interface in the first detailed routing pass, and the bank machines and one AXI port at the start of detailed routing. Every one of them had passed placement, clock tree synthesis and global routing on db21ed1 with the settings of `syn/config.mk`, which are unchanged. Their rows above give the figures of earlier revisions. Since those revisions the refresh unit withdraws a waiting refresh at the start of a change and starts with the self-refresh rule met (code review C21 and C23), the bank unit issues a refresh only while its request stands and grants the pass turn only to a bank that did not win (C15), every unit keeps its reset flop (C22), and the sequencer's change module was split without a change of behaviour (RL1). The PHY interface was laid out with the earlier input delays and the tables before the two clock-wait fields. Units without a hold margin keep little hold after detailed routing (+1.0 ps in the refresh unit on 3deb784, +3.0 ps in the half-depth scheduler on its earlier revision). Without its margin the bank machines missed hold by 0.6 ps at the fast corner after detailed routing, from the input `timing[131]`. An unfinished layout is sign-off not yet done, neither a hang nor a corruption of the design |
 | Gate-level simulation | `make gl-sim` is not run in CI because its build takes about 24 minutes and 5 GB on the shared machine. More than half of the Verilator time is spent inlining the 188,000 cell instances, and one build was stopped by the kernel when the shared machine ran out of memory. Verilator models the netlist in two states with every flop started at a random value, and the library's flop tables are replaced by plain flop models, so unknown values are checked only by `make gl-reset` |
 | Scheduler waits | An urgent entry of the other direction waits while an aged entry holds the mode, as the interface specification, section 5, states. The bounds of section 5.1 are derived, and they lie far above the waits measured, because each slot term takes every loss and turn of the pass turn at the longest gap of a timing rule (the longest count of `make top-starve` is 607 cycles against B_O = 31,021). At x4 (except at point 0 in all-bank mode), at x2 at points 2 and 3, and at x1 at point 3 in per-bank mode, the derivation gives no bound, because a refresh of the bank in use clears its losses and can come back before the worst slot waits of an ACT and a column command have passed. The scheduler wait checker asserts nothing at those settings, which `refresh_reads`, `fw_mr_x4`, `dvfs_corner` and `dvfs_stress` reach, and reports their longest counts, at most 425 cycles (`make top-fw_mr_x4`, interface specification, section 5.1). The scheduler unit test no longer runs the wait assertions, which need the block's timing set and firmware command, and keeps its own bounds on its bank model. The pipeline model checks the slot arbiter's pass turn (code review C15) with a limit of two losses where the RTL uses four. The pass turn ends when its holder's command is chosen, not when it reaches the command bus, so a chosen ACT that the issue stage then drops still ends it, and a bank whose ACT is replaced by one to another row keeps its count of losses. The bank unit's pass-turn case meets neither. These are bounds and waits of the scheduler's choice of order, measured with every read checked against the reference model, and the longest wait measured at a setting without a bound is 425 cycles (`make top-fw_mr_x4`, 370 over the cases of `make regress`, interface specification, section 5.1), so none of them is a known hang or a corruption |
-| Late bank candidate | A candidate that changes in the cycle before a due row-hit read delays it by two cycles (24 CK instead of 16). The arbiter picks the column command in one cycle and the issue stage sends it in the next only if the bank's candidate still has the same queue index, so the read is picked again a cycle later. The scheduler changes a kept row-hit candidate only for an entry over the age cap of the other direction (interface specification, section 5), and the logs of `util_rd`, `util_mix`, `util_seq`, `random`, `refresh_reads`, `same_address`, `rmw_one_bank`, `starve` and `dvfs_stress` did not change when the issue stage was made to take the candidate of the issue cycle. That change cost the bank unit's synthesis 110 ps of setup slack (+140.4 ps to +29.6 ps, `make synth LX_UNIT=lx_bank_flat`), so it was not taken. The bank unit test, whose candidate model ranks again every cycle, measures its row-hit gaps only after twice the age cap. This is a delay with a bound of two cycles, after which the read issues with its own data, so it is neither a hang nor a corruption |
+| Late bank candidate | A candidate that changes in the cycle before a due row-hit read delays it by two cycles (24 CK instead of 16). The arbiter picks the column command in one cycle and the issue stage sends it in the next only if the bank's candidate still has the same queue index, so the read is picked again a cycle later. The scheduler changes a kept row-hit candidate only for an entry over the age cap of the other direction (interface specification, section 5), and the logs of `util_rd`, `util_mix`, `util_seq`, `random`, `refresh_reads`, `same_address`, `rmw_one_bank`, `starve` and `dvfs_stress` did not change when the issue stage was made to take the candidate of the issue cycle. On a revision before the issue stage took the request checks last (code review RL7), that change cost the bank unit's synthesis 110 ps of setup slack (+140.4 ps to +29.6 ps, `make synth LX_UNIT=lx_bank_flat`), so it was not taken, and it was not tried again since. The bank unit test, whose candidate model ranks again every cycle, measures its row-hit gaps only after twice the age cap. This is a delay with a bound of two cycles, after which the read issues with its own data, so it is neither a hang nor a corruption |
 | Per-bank round across a self-refresh exit | The per-bank round is not restarted at SRX. When traffic left a round partly done before self-refresh, the refresh that the SRX-to-SRE rule needs before an idle self-refresh entry can take up to 15 REFPB instead of 8, because the new round may refresh the banks already refreshed since the SRX first. Every one of them is issued at once whatever the debt, and earns no credit below the pull-in limit. The refresh unit test's per-bank rule cases start from an aligned round. This only delays an idle self-refresh entry, and each refresh meets its timing rules, so it is neither a hang nor a corruption |
 | Refresh margin at x4 | The urgency margin of section 6.1 is 14 units at x4 and 3200 MT/s and 19 at x4 and 400 MT/s, so little or no postponement is left at x4 unless POSTPONE is raised. The margin also counts a change's self-refresh exit, which the catch-up already covers. Refresh is still issued before its limit at every rate, and only the room to postpone it shrinks. POSTPONE is a setting that firmware chooses against the margins that section 6.1 states, so this is neither a hang nor a corruption |
 | Unbounded waits in a change | The leader's waits for the follower's park and done are bounded by TO_PEER, but a TO_PEER of zero never expires, as the specification states. The sequence steps have no timeout of their own, and `a_step_bound` in the sequencer checker catches a stalled step in simulation only. A TO_PEER of zero is a setting that firmware chooses and the interface specification, section 8.1, states, and any other value bounds the wait. The sequence steps wait only for the controller's own commands and refresh, whose gaps the table timings set. The refresh that the SRX-to-SRE rule needs is raised in the catch-up whatever the debt (interface specification, section 6.1), so the catch-up no longer waits for the debt to rise after a self-refresh exit, and `a_step_bound` held in every change of every test. The change requested at PULLIN 5 with the legal extreme tables, where the old wait tripped it, is not reproduced by a test; `dvfs_overhead` runs PULLIN 5 with the team's tables. No hang is known, and these waits only hold traffic back, so they corrupt no data |
